@@ -1,0 +1,688 @@
+==========================================
+nibble-scrub: SEC-DED scrubbing engine
+==========================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+nibble-scrub sits between two clients, an event writer and a readout reader,
+and one external single-port synchronous SRAM of ``DEPTH`` words of
+``CODE_W`` bits. It stores every word with a Hsiao SEC-DED code, corrects
+single-bit upsets on read, sweeps the whole memory in the background, writes
+corrections back, and keeps its own control state in triple modular
+redundancy (TMR). Every memory access happens in a fixed slot of a fixed
+frame, so no correction, scrub or upset ever moves a client's timing.
+
+::
+
+   wr_req/addr/data/inject                       scrub_en
+        |                                           |
+   +----v-------+    write cmd      +-------------+ | +---------------+
+   | ns_wr_port |------------------>|             | | | ns_slot_sched |
+   |  encode    |--snoop_m--+       | ns_mem_port |<--|  TMR frame    |
+   +------------+           |       |  command    | | |  TMR sweep ptr|
+        wr_gnt, wr_addr_err |       |  register M |-+-+--> mem_en, mem_we,
+   +------------+  read cmd |       |  + token M  |     mem_addr, mem_wdata
+   | ns_rd_port |--+token---|------>|             |
+   |  rd_* regs |<----+     |       +------+------+
+   +------------+     |     |  token_m     |                 mem_rdata
+        rd_gnt        |     |       +------v---------------------v----+
+                      |     +------>| ns_ecc_pipe  D -> C -> S        |
+   +---------------+  |     |       |  tokens ride along, snoop clear |
+   | ns_scrub_ctrl |<-+-----+       +-----------------+---------------+
+   |  scrub read   |--scrub cmd+token, write-back cmd-->(ns_mem_port)
+   |  wb queue     |<--------- result_s (combinational from S) --------+
+   +-------+-------+                                                   |
+           | sweep_done_s, wb_drop_s                                   |
+   +-------v--------+                                                  |
+   | ns_err_report  |<-------------------------------------------------+
+   +----------------+--> corr_*, uncorr_*, err_from_scrub, sweep_done,
+                         tmr_err, wb_drop
+
+One clock, ``clk``. One reset, ``rst_n``, active low, asserted
+asynchronously; its deassertion must be synchronous to ``clk``. The system's
+reset controller provides that: the block holds no reset synchronizer, so
+that no single upset in a synchronizer flop can reset it. The SRAM macro is
+outside the block.
+
+Reference: Hsiao, "A Class of Optimal Minimum Odd-weight-column SEC-DED
+Codes", IBM Journal of Research and Development, 1970, as cited for EDAC in
+"A Portable, Compact, and Fault-Tolerant Processor for Spaceflight
+Applications", section 4.2; TMR as in section 4.1 of the same paper.
+
+Parameters
+==========
+
+==============  =======  ======================================================
+name            default  rule
+==============  =======  ======================================================
+``DATA_W``      32       8 to 64
+``DEPTH``       4096     2 to ``2**ADDR_W``; need not be a power of two
+``ADDR_W``      12       1 to 32
+``FRAME_LEN``   4        4 or more; phases 4 and up are idle
+``TMR_CTRL``    1        1: triplicated control state with voters; 0: one copy
+==============  =======  ======================================================
+
+Derived constants (``ns_pkg``):
+
+====================  =======  ================================================
+name                  default  rule
+====================  =======  ================================================
+``CHECK_W``           7        smallest r with 2**(r-1) >= DATA_W + r
+``CODE_W``            39       ``DATA_W + CHECK_W``
+``READ_LAT``          5        grant to ``rd_valid``, fixed by the pipeline
+``WB_QUEUE_DEPTH``    2        write-back queue entries
+sweep period          16,384   ``DEPTH * FRAME_LEN`` cycles (327.68 us at 50 MHz)
+====================  =======  ================================================
+
+``CHECK_W`` is 5, 6, 7 and 8 for ``DATA_W`` 8, 16, 32 and 64. An illegal
+parameter set stops elaboration with a message. With the defaults no address
+can reach ``DEPTH``; the out-of-range rules are exercised by the second test
+configuration (``DATA_W`` 16, ``DEPTH`` 3000, ``FRAME_LEN`` 5,
+``TMR_CTRL`` 0).
+
+The H-matrix constant function needs more constant-evaluation steps than
+slang's default at ``DATA_W`` 64: every slang-based tool is run with
+``--max-constexpr-steps 4000000``.
+
+Ports
+=====
+
+All outputs come from flops except ``wr_gnt`` and ``rd_gnt`` (one AND gate
+from the request and the registered slot strobe). With ``TMR_CTRL`` = 1 the
+protected outputs ``mem_en``, ``mem_we`` and ``mem_addr`` come from three
+flops through a majority voter.
+
+=====================  =====  ==========  =========================================
+port                   dir    width       meaning
+=====================  =====  ==========  =========================================
+``clk``                in     1           the one clock
+``rst_n``              in     1           asynchronous assert, synchronous release
+``wr_req``             in     1           write request; holds with its address and
+                                          data until ``wr_gnt``
+``wr_addr``            in     ADDR_W      write address
+``wr_data``            in     DATA_W      write data
+``wr_inject``          in     CODE_W      XOR mask applied to the stored codeword of
+                                          this write; zero in normal use, lets flight
+                                          software test the EDAC in orbit
+``wr_gnt``             out    1           write granted (write slot only)
+``wr_addr_err``        out    1           one cycle after ``wr_gnt``: the address was
+                                          at or above ``DEPTH``; nothing was written
+``rd_req``             in     1           read request; holds with its address until
+                                          ``rd_gnt``
+``rd_addr``            in     ADDR_W      read address
+``rd_gnt``             out    1           read granted (read slot only)
+``rd_data``            out    DATA_W      read data, valid with ``rd_valid``
+``rd_valid``           out    1           exactly ``READ_LAT`` cycles after ``rd_gnt``
+``rd_corrected``       out    1           a single-bit error was corrected
+``rd_uncorrectable``   out    1           uncorrectable; ``rd_data`` holds the raw bits
+``rd_addr_err``        out    1           address at or above ``DEPTH``; data zero
+``mem_en``             out    1           SRAM enable
+``mem_we``             out    1           SRAM write enable
+``mem_addr``           out    ADDR_W      SRAM address, meaningful with ``mem_en``
+``mem_wdata``          out    CODE_W      SRAM write codeword, meaningful with
+                                          ``mem_we``
+``mem_rdata``          in     CODE_W      SRAM read codeword, one cycle after a read
+``scrub_en``           in     1           background sweep on; low holds the pointer
+``corr_pulse``         out    1           a word was corrected (client or scrub read)
+``corr_addr``          out    ADDR_W      its address; holds until the next pulse
+``uncorr_pulse``       out    1           a word was uncorrectable
+``uncorr_addr``        out    ADDR_W      its address; holds until the next pulse
+``err_from_scrub``     out    1           the last pulse came from a scrub read
+``sweep_done``         out    1           the scrub result for ``DEPTH-1`` left the
+                                          pipeline
+``tmr_err``            out    1           replicas disagreed in the previous cycle
+``wb_drop``            out    1           a correction found the write-back queue full
+=====================  =====  ==========  =========================================
+
+Code
+====
+
+Codeword layout on ``mem_wdata`` and ``mem_rdata``: bits ``[DATA_W-1:0]``
+are the data, bits ``[CODE_W-1:DATA_W]`` the check bits; check bit k is
+codeword bit ``DATA_W + k``.
+
+The parity-check matrix H has ``CHECK_W`` rows and ``CODE_W`` columns.
+Column c is a ``CHECK_W``-bit pattern whose bit k is the entry in row k; a
+pattern is also read as the unsigned integer with that bit k.
+
+Construction rule
+-----------------
+
+* Check column ``DATA_W + k`` is the unit vector with only bit k set.
+* Data columns 0, 1, ... ``DATA_W-1`` are chosen in that order. Keep a row
+  load per row: the number of data columns chosen so far with a 1 in that
+  row (all zero at the start).
+* For each data column: let w be the smallest odd weight, 3 or more, for
+  which some pattern of weight w is still unused. The candidates are the
+  unused patterns of weight w.
+* The cost of a candidate is the sum of the row loads of its rows. Only
+  candidates of the least cost are considered further.
+* For each of those, work out the row loads as if it were taken, and the
+  set of rows whose load would then be the smallest. Its spare count is the
+  number of other candidates whose every 1 lies in that set of rows.
+* Take the candidate with the largest spare count; on a tie, the smallest
+  pattern. Mark it used and add it to the row loads.
+
+All columns are distinct, odd weight and nonzero, so the code has minimum
+distance four. The spare count keeps the last columns able to even out the
+rows: row weights differ by at most one for every ``DATA_W`` from 8 to 64,
+which is Hsiao's balance criterion. The RTL computes the same matrix with
+the constant function ``ns_pkg::hsiao_columns``; no script generates it.
+
+H for DATA_W = 32
+-----------------
+
+Data columns 0 to 31 as patterns (hex)::
+
+   07 38 49 16 61 0e 70 13 2c 62 0d 51 1a 64 23 1c
+   45 2a 52 15 68 31 46 0b 34 4a 25 58 19 26 43 4c
+
+The matrix, one line per row, data bit 31 on the left::
+
+   row  data 31 .......................... 0   check 6..0  weight
+    6   11001010 01010101 00101010 01010100   1000000      15
+    5   00100101 00110010 01100011 01010010   0100000      14
+    4   00011001 00101100 10011000 11001010   0010000      14
+    3   10011010 10010010 10010101 00100110   0001000      15
+    2   10100101 01001001 10100101 00101001   0000100      15
+    1   01100010 11000110 01010010 10101001   0000010      15
+    0   01010100 10101001 01001100 10010101   0000001      15
+
+Every data column has weight 3 (35 weight-3 patterns exist for seven rows).
+At ``DATA_W`` 64 the 56 weight-3 patterns are all used and the last eight
+columns have weight 5.
+
+Encode and decode
+-----------------
+
+Check bit k is the XOR of the data bits whose column has a 1 in row k. The
+syndrome of a codeword is ``H * codeword`` over GF(2), which equals the
+re-encoded check bits XOR the stored check bits.
+
+========================================  =============  ==================================
+syndrome                                  status         data out, codeword out
+========================================  =============  ==================================
+zero                                      clean          unchanged
+equal to column c (exactly one exists)    corrected      bit c flipped: raw XOR one-hot
+any other nonzero value                   uncorrectable  raw bits, unchanged
+========================================  =============  ==================================
+
+A single error in a check bit has a unit-vector syndrome and is corrected
+like any other. Every double error has an even-weight nonzero syndrome and
+so is uncorrectable. A write-back stores the corrected codeword itself; it
+is not re-encoded.
+
+Frame and slot schedule
+=======================
+
+The frame counter runs through phases 0 to ``FRAME_LEN-1`` and advances
+every cycle. A slot is an **issue cycle**: the grant, or the scrub or
+write-back decision, happens in the slot, and the memory access happens in
+the next cycle, from the memory command register. Nothing but the phase
+decides which kind of operation may issue.
+
+=====  ============  =========================================  ==============================
+phase  slot          issues                                     memory pins, next cycle
+=====  ============  =========================================  ==============================
+0      write         ``wr_gnt = wr_req``                        write of encode(wr_data) XOR
+                                                                wr_inject
+1      read          ``rd_gnt = rd_req``                        read
+2      scrub read    read of the sweep pointer if ``scrub_en``  read
+3      write-back    oldest live queue entry, if any            write of a corrected codeword
+4..    idle          nothing                                    ``mem_en`` low
+=====  ============  =========================================  ==============================
+
+A slot with nothing to issue, and a request whose address is at or above
+``DEPTH``, leaves ``mem_en`` low in the next cycle. Throughput is one write
+and one read per frame. A request is granted in the first slot of its kind
+at or after the cycle in which it is raised.
+
+Reset and cycle numbering
+-------------------------
+
+During reset the frame counter holds phase ``FRAME_LEN-1``, so no grant can
+be given. **Cycle 0** begins at the first rising edge of ``clk`` at which
+``rst_n`` is sampled high; it is phase 0 (a write slot), and cycle n is
+phase ``n mod FRAME_LEN``. Frame f is cycles ``f*FRAME_LEN`` to
+``f*FRAME_LEN + FRAME_LEN - 1``. The sweep pointer is 0 in cycle 0.
+
+Timing at the defaults
+----------------------
+
+Frame f starts at cycle 4f. Each row shows where one operation is, cycle by
+cycle: ``gnt`` or ``iss`` is its slot; M its command on the memory pins; D
+read data on ``mem_rdata``; C the captured codeword; S the syndrome
+register, from which the result leaves; O the output and report registers.
+
+::
+
+   cycle            4f  +1  +2  +3  +4  +5  +6  +7  +8  +9
+   phase             0   1   2   3   0   1   2   3   0   1
+   slot              W   R   S   B   W   R   S   B   W   R
+   client write    gnt   M                                      snoop in +1
+   client read         gnt   M   D   C   S   O                  rd_valid +6
+   scrub read              iss   M   D   C   S                  enqueue end +6
+   its write-back                                iss   M        memory +8
+
+Read pipeline, grant in cycle G:
+
+=======  ==========================================  =======================
+cycle    what happens                                register loaded at end
+=======  ==========================================  =======================
+G        ``rd_gnt``; command and token formed        M: command and token
+G+1      ``mem_en``, ``mem_addr`` on the pins        D: token
+G+2      ``mem_rdata`` valid                         C: codeword, token
+G+3      syndrome computed from C                    S: codeword, syndrome,
+                                                     token
+G+4      correction combinational from S             O: ``rd_*``, reports,
+                                                     write-back queue
+G+5      ``rd_valid`` and ``rd_data`` on the pins
+=======  ==========================================  =======================
+
+**READ_LAT = 5**: ``rd_valid`` is high in cycle G+5 for a read granted in
+cycle G, for a clean, corrected, uncorrectable or out-of-range word alike.
+Every read takes exactly this path; nothing stalls, bypasses or reorders.
+
+Write timing, grant in cycle W: ``mem_en``, ``mem_we``, ``mem_addr`` and
+``mem_wdata`` in cycle W+1; the write snoop is valid in cycle W+1;
+``wr_addr_err`` is high in cycle W+1 for an out-of-range address.
+
+Tokens and the correction pipeline
+==================================
+
+Every issued read, including an out-of-range client read, carries a token:
+
+============  ===============================================================
+field         meaning
+============  ===============================================================
+valid         a read occupies this stage
+src_scrub     0: client read, 1: scrub read
+addr_err      address at or above ``DEPTH``: no memory access was made
+wb_ok         a correction of this word may still be written back
+addr          the word's address
+============  ===============================================================
+
+The token is registered with the command in the memory port (stage M) and
+moves through stages D, C and S of ``ns_ecc_pipe`` one stage per cycle.
+The captured codeword (C) loads only when the D token is valid and has no
+address error; S loads the raw codeword and its syndrome only when the C
+token is. The result leaves combinationally from S: token, status,
+corrected data and corrected codeword. For an address-error token the
+status is all zero and the data and codeword are zero.
+
+Scrubbing, write-back and the hazard rule
+=========================================
+
+Scrub reads
+-----------
+
+In each scrub slot with ``scrub_en`` high a read of the sweep pointer issues
+with a scrub token, and the pointer advances, wrapping from ``DEPTH-1`` to
+0. With ``scrub_en`` low the slot is idle and the pointer holds; queued
+write-backs still drain. A full sweep takes ``DEPTH * FRAME_LEN`` cycles:
+16,384 cycles, 327.68 us at 50 MHz. ``sweep_done`` pulses in the cycle
+after the scrub result for address ``DEPTH-1`` leaves stage S, which is the
+same cycle as that word's report, if it has one; no report of that sweep
+comes later.
+
+Write-back queue
+----------------
+
+``WB_QUEUE_DEPTH`` entries, kept in age order with the live entries at the
+front. Each holds a valid bit, an address and a corrected codeword. Each
+cycle, in this order:
+
+1. **Kill.** A valid write snoop kills every entry of its address.
+2. **Issue.** In a write-back slot, the oldest remaining entry issues as a
+   write of its codeword and leaves the queue. In any other cycle nothing
+   issues.
+3. **Enqueue.** A result whose token is valid, has no address error and
+   still has ``wb_ok``, and whose status is corrected, is appended behind
+   the remaining entries. If none is free it is dropped and ``wb_drop``
+   pulses in the next cycle; the next sweep finds the word again.
+
+Uncorrectable, clean and out-of-range results never enter the queue. A
+client read and a scrub read of the same word may both enqueue it; both
+write-backs store the same codeword.
+
+The hazard rule
+---------------
+
+Memory order is issue order, so every read goes to memory after every older
+write and no forwarding is needed. The only hazard is a write-back that
+would overwrite data a client wrote after the read that found the error. In
+the cycle of each in-range client write's memory access (W+1), its address,
+the write snoop, is compared with:
+
+* the tokens in stages D, C and S, whose ``wb_ok`` is cleared on a match
+  (the S token's match also clears ``wb_ok`` in the result moving into the
+  queue in that very cycle);
+* every queue entry, which is killed on a match.
+
+A token in stage M in cycle W+1 cannot exist: that cycle's memory access is
+the write itself.
+
+Exact write-back slot
+---------------------
+
+A correction found by a client read granted in frame f (stage S in cycle
+G+4) or by a scrub read issued in frame f is enqueued at the end of its S
+cycle. It becomes eligible in the next cycle, which is always before the
+write-back slot of frame f+1 and after that of frame f. With k older live
+entries ahead of it, it issues in the write-back slot of frame f+1+k (slots
+with nothing left to issue do not count, entries killed before issuing do
+not count), and memory is written in the following cycle. At the defaults a
+scrub read at cycle 4f+2 finding a single-bit error is written back by the
+command on the pins in cycle 4f+8, if the queue was empty.
+
+Errors and responses
+====================
+
+=================================  ======================  ==========================  ====================================
+case                               client sees             reports                     memory
+=================================  ======================  ==========================  ====================================
+clean word                         data, flags 0           none                        none
+one bit wrong in data              corrected data,         ``corr_pulse``,             corrected codeword written back in
+                                   ``rd_corrected``        ``corr_addr``, source       a write-back slot
+one bit wrong in check bits        data,                   as above                    as above
+                                   ``rd_corrected``
+two bits wrong                     raw data bits,          ``uncorr_pulse``,           never written back
+                                   ``rd_uncorrectable``    ``uncorr_addr``, source
+nonzero syndrome matching no       as two bits wrong       as two bits wrong           never written back
+column
+read address >= ``DEPTH``          ``rd_valid`` at         none                        no access
+                                   READ_LAT with
+                                   ``rd_addr_err``,
+                                   data 0
+write address >= ``DEPTH``         ``wr_gnt`` on           none                        no access
+                                   schedule,
+                                   ``wr_addr_err`` one
+                                   cycle later
+request dropped before its grant   ignored                 a bound checker assertion   none
+                                                           fires
+client write after the read that                                                       that write-back cancelled
+found an error
+write-back queue full                                      ``wb_drop``                 correction waits for the next sweep
+replicas disagree                                          ``tmr_err`` next cycle      none; voters heal it in one cycle
+reset asserted                     grants low, outputs                                 ``mem_en``, ``mem_we`` low at once;
+                                   at reset values                                     in-flight and queued work discarded
+=================================  ======================  ==========================  ====================================
+
+Report pulses last one cycle, in the cycle after the result left stage S
+(the same cycle as ``rd_valid`` for a client read). Scrub results are
+reported like client results with ``err_from_scrub`` high; only one result
+leaves the pipeline per cycle, so pulses never collide. ``rd_corrected``,
+``rd_uncorrectable`` and ``rd_addr_err`` are mutually exclusive.
+
+A client must hold a raised request, its address and its write data until
+the grant. A request dropped earlier is simply not granted; the bound
+checker flags the protocol violation.
+
+Triple modular redundancy
+=========================
+
+With ``TMR_CTRL`` = 1 every register whose single upset could shift the
+schedule, send a memory write to an unintended address, or lose track of a
+pending write-back is held in three replicas. One primitive, ``ns_tmr_reg``
+(with ``ns_majority``), holds the replicas, one voter per replica, and a
+disagreement output. When its enable is low each replica reloads from its
+own voter (voter refresh), so an upset lives for one cycle and two upsets in
+different cycles never add up. The frame counter and sweep pointer give each
+replica its own next-state logic fed by its own voter, so one upset or
+transient anywhere in a counter is outvoted. The disagreement outputs are
+ORed and registered into ``tmr_err``. Replicas and voters carry ``keep``
+attributes so that synthesis cannot merge them; ``make elab`` counts them.
+
+Protected registers:
+
+========================  ===============  ======================================
+register                  unit             bits per replica
+========================  ===============  ======================================
+frame counter (one-hot)   ns_slot_sched    ``FRAME_LEN``
+sweep pointer             ns_slot_sched    ``ADDR_W``
+memory command            ns_mem_port      en, we, ``ADDR_W`` address
+stage-M token             ns_mem_port      token
+stage D, C, S tokens      ns_ecc_pipe      token each
+write snoop               ns_wr_port       valid, ``ADDR_W`` address
+queue entries             ns_scrub_ctrl    valid, ``ADDR_W`` address per entry
+========================  ===============  ======================================
+
+A single upset in any replica, at any cycle, leaves every port cycle for
+cycle unchanged except ``tmr_err``.
+
+Unprotected registers, and what one upset in one of them can do:
+
+==============================  ==============================================
+register                        effect of one upset
+==============================  ==============================================
+``mem_wdata`` register          one write stores a codeword with one wrong
+                                bit; the next read or sweep corrects it
+C codeword                      the word reads as corrected (a needless but
+                                harmless write-back of the right codeword)
+S codeword or syndrome          one wrong datum or flag; at worst a
+                                write-back of a codeword with one wrong bit,
+                                which the next sweep corrects
+queue codeword                  a write-back of a codeword with one wrong
+                                bit, which the next sweep corrects
+``rd_*`` output registers,      one wrong output for one cycle
+``wr_addr_err``
+report registers                one wrong or spurious report
+``tmr_err`` register            one spurious ``tmr_err`` pulse
+==============================  ==============================================
+
+With ``TMR_CTRL`` = 0 each protected register is one flop and no voter;
+``tmr_err`` stays low.
+
+Reset
+=====
+
+``rst_n`` low clears at once: the frame counter (to phase
+``FRAME_LEN-1``), the sweep pointer (to 0), the memory command enables, every
+token's valid bit, the queue's valid bits, the write snoop, every output
+register and every report register. ``mem_en`` and ``mem_we`` go low
+asynchronously; in-flight reads and queued write-backs are discarded. A word
+whose write-back was pending keeps its single-bit error until a later read
+or sweep corrects it. Data registers (captured codewords, syndrome, queue
+codewords, ``mem_wdata``) are not reset; nothing reads them before they are
+loaded.
+
+Units and interfaces
+====================
+
+Each unit is one module in ``rtl/``. Between units, signals are named
+``source_destination_meaning_stage``: units ``sched``, ``wrp``, ``rdp``,
+``scrub``, ``memp``, ``pipe``, ``rep``, or ``all`` for several destinations;
+stages ``g`` (issue cycle), ``m`` (memory command on the pins), ``s``
+(result from stage S), ``q`` (state with no pipeline stage). Width-dependent
+struct types come from ``ns_pkg::ns_types #(DATA_W, ADDR_W)``, a
+parameterized class used only as a namespace for typedefs.
+
+==============  ================================================================
+unit            function
+==============  ================================================================
+ns_pkg          constants, slot phases, READ_LAT, queue depth, H matrix
+                function, ``ecc_status_t``, ``slot_t``, width-dependent structs
+ns_majority     bitwise two-of-three voter
+ns_tmr_reg      replicated register with per-replica voter, refresh, mismatch
+ns_slot_sched   frame counter, slot strobes, sweep pointer
+ns_hsiao_enc    check bits from data
+ns_hsiao_dec    correction and classification from codeword and syndrome
+ns_ecc_pipe     stages D, C, S with tokens and the snoop clear
+ns_wr_port      write handshake, range check, encode, inject, snoop
+ns_rd_port      read handshake, range check, token, ``rd_*`` registers
+ns_scrub_ctrl   scrub read, write-back queue, hazard kill, ``sweep_done``
+ns_mem_port     memory command register M and stage-M token
+ns_err_report   report registers and ``tmr_err``
+nibble_scrub    top, wiring only
+==============  ================================================================
+
+Inter-unit signals at the top:
+
+==========================  ===============  ====================================
+signal                      type             meaning
+==========================  ===============  ====================================
+``sched_all_slot_g``        ``slot_t``       one-hot slot strobe of this cycle
+``sched_scrub_ptr_g``       ADDR_W           sweep pointer
+``wrp_memp_cmd_g``          ``mem_cmd_t``    write command (en = in-range grant)
+``rdp_memp_cmd_g``          ``mem_cmd_t``    read command (en = in-range grant)
+``rdp_memp_token_g``        ``token_t``      client token (valid = grant)
+``scrub_memp_rdcmd_g``      ``mem_cmd_t``    scrub read command
+``scrub_memp_token_g``      ``token_t``      scrub token
+``scrub_memp_wbcmd_g``      ``mem_cmd_t``    write-back command
+``memp_pipe_token_m``       ``token_t``      stage-M token
+``wrp_all_snoop_m``         ``snoop_t``      write snoop, cycle W+1
+``pipe_all_result_s``       result           combinational from stage S
+``scrub_rep_sweep_done_s``  1                to be registered as ``sweep_done``
+``scrub_rep_wb_drop_s``     1                to be registered as ``wb_drop``
+``*_rep_tmr_err_*``         1 each           replica disagreement, per unit
+==========================  ===============  ====================================
+
+Unit port lists
+---------------
+
+Parameters are passed by name; every unit checks the ones it uses.
+
+::
+
+   ns_majority #(WIDTH)
+     in  [WIDTH-1:0] replica_a, replica_b, replica_c
+     out [WIDTH-1:0] voted
+
+   ns_tmr_reg #(WIDTH, TMR_CTRL, logic [WIDTH-1:0] RESET_VALUE)
+     in  clk, rst_n
+     in  [NUM_REP-1:0] en_rep                 per-replica enable
+     in  [NUM_REP-1:0][WIDTH-1:0] d_rep       per-replica next value
+     out [NUM_REP-1:0][WIDTH-1:0] q_rep       per-replica voted value
+     out mismatch                             replicas differ (combinational)
+     (NUM_REP = ns_pkg::num_replicas(TMR_CTRL); replica i loads d_rep[i] when
+      en_rep[i], else its own voted value q_rep[i]; with TMR_CTRL = 0,
+      q_rep[0] is the flop and mismatch is 0)
+
+   ns_slot_sched #(FRAME_LEN, DEPTH, ADDR_W, TMR_CTRL)
+     in  clk, rst_n, scrub_en
+     out slot_t sched_all_slot_g
+     out [ADDR_W-1:0] sched_scrub_ptr_g
+     out sched_rep_tmr_err_g
+
+   ns_hsiao_enc #(DATA_W)
+     in  [DATA_W-1:0] data_in
+     out [CHECK_W-1:0] check_out
+
+   ns_hsiao_dec #(DATA_W)
+     in  [CODE_W-1:0] codeword_in
+     in  [CHECK_W-1:0] syndrome_in
+     out [CODE_W-1:0] flip_out                one-hot or zero
+     out [CODE_W-1:0] codeword_out            codeword_in XOR flip_out
+     out ecc_status_t status_out
+
+   ns_ecc_pipe #(DATA_W, ADDR_W, TMR_CTRL)
+     in  clk, rst_n
+     in  token_t memp_pipe_token_m
+     in  [CODE_W-1:0] mem_rdata
+     in  snoop_t wrp_all_snoop_m
+     out ecc_result_t pipe_all_result_s
+     out pipe_rep_tmr_err_s
+
+   ns_wr_port #(DATA_W, DEPTH, ADDR_W, TMR_CTRL)
+     in  clk, rst_n, slot_t sched_all_slot_g
+     in  wr_req, wr_addr, wr_data, wr_inject
+     out wr_gnt, wr_addr_err
+     out mem_cmd_t wrp_memp_cmd_g
+     out snoop_t wrp_all_snoop_m
+     out wrp_rep_tmr_err_m
+
+   ns_rd_port #(DATA_W, DEPTH, ADDR_W)
+     in  clk, rst_n, slot_t sched_all_slot_g
+     in  rd_req, rd_addr
+     out rd_gnt
+     out mem_cmd_t rdp_memp_cmd_g, token_t rdp_memp_token_g
+     in  ecc_result_t pipe_all_result_s
+     out rd_data, rd_valid, rd_corrected, rd_uncorrectable, rd_addr_err
+
+   ns_scrub_ctrl #(DATA_W, DEPTH, ADDR_W, TMR_CTRL)
+     in  clk, rst_n, slot_t sched_all_slot_g
+     in  [ADDR_W-1:0] sched_scrub_ptr_g, scrub_en
+     in  ecc_result_t pipe_all_result_s
+     in  snoop_t wrp_all_snoop_m
+     out mem_cmd_t scrub_memp_rdcmd_g, token_t scrub_memp_token_g
+     out mem_cmd_t scrub_memp_wbcmd_g
+     out scrub_rep_sweep_done_s, scrub_rep_wb_drop_s
+     out scrub_rep_tmr_err_q
+
+   ns_mem_port #(DATA_W, ADDR_W, TMR_CTRL)
+     in  clk, rst_n, slot_t sched_all_slot_g
+     in  mem_cmd_t wrp_memp_cmd_g, rdp_memp_cmd_g, scrub_memp_rdcmd_g,
+         scrub_memp_wbcmd_g
+     in  token_t rdp_memp_token_g, scrub_memp_token_g
+     out mem_en, mem_we, mem_addr, mem_wdata
+     out token_t memp_pipe_token_m
+     out memp_rep_tmr_err_m
+
+   ns_err_report #(DATA_W, ADDR_W, TMR_SOURCES)
+     in  clk, rst_n
+     in  ecc_result_t pipe_all_result_s
+     in  scrub_rep_sweep_done_s, scrub_rep_wb_drop_s
+     in  [TMR_SOURCES-1:0] all_rep_tmr_err
+     out corr_pulse, corr_addr, uncorr_pulse, uncorr_addr, err_from_scrub,
+         sweep_done, tmr_err, wb_drop
+
+The memory port selects exactly one source per slot by the strobe: the
+write command in the write slot, the client read command and token in the
+read slot, the scrub read command and token in the scrub slot, the
+write-back command in the write-back slot, nothing otherwise. Its ``mem_en``
+and ``mem_we`` flops load every cycle; address and write data load only
+with an enabled command.
+
+Assertions
+==========
+
+Bound checker modules (``rtl/chk/``) hold the concurrent assertions; every
+simulation binds them with assertions on.
+
+===============  ==============================================================
+checker          properties
+===============  ==============================================================
+ns_sched_chk     exactly one strobe of each kind per frame, in its phase; no
+                 strobe in idle phases; the pointer changes only at a scrub
+                 slot with ``scrub_en`` and steps by one or wraps to 0
+ns_pipe_chk      a token leaves S exactly three cycles after it was in M;
+                 order kept; status one-hot for a valid in-range token
+ns_memp_chk      at most one source asks per cycle, and only in its slot
+ns_scrub_chk     a write-back issues only in a write-back slot, from a live
+                 entry, with a zero-syndrome codeword, never after a client
+                 write to its address since its read; no silent overflow; one
+                 scrub read per frame while ``scrub_en`` is high
+ns_top_chk       request held with stable address and data until its grant
+                 (a drop fires); grants only in their slot and only with a
+                 request; ``rd_valid`` exactly READ_LAT after each ``rd_gnt``;
+                 ``mem_we`` only in the cycle after a write or write-back
+                 slot; no access for an out-of-range address; response flags
+                 mutually exclusive
+===============  ==============================================================
+
+Verification
+============
+
+The reference model in ``tests/model`` is written from this document, not
+from the RTL. It builds H from the construction rule, confirms minimum
+distance four over GF(2) with ``galois``, and predicts every grant, memory
+command, read response and report pulse cycle by cycle from the stimulus and
+the SRAM contents. A behavioural SRAM model with random initial contents
+flips chosen stored bits on command. A scoreboard compares every cycle and
+records the grant-to-data latency of every read; a test fails unless the
+minimum and maximum both equal ``READ_LAT``. Tests start from random flop
+values (Verilator ``--x-initial unique``) and random memory contents, on
+fixed seeds.
+
+Implementation
+==============
+
+sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
+fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of the
+period on every client port and on the memory outputs, 50 % on
+``mem_rdata`` (the macro's access time).
