@@ -631,6 +631,28 @@ Parameters are passed by name; every unit checks the ones it uses.
      out corr_pulse, corr_addr, uncorr_pulse, uncorr_addr, err_from_scrub,
          sweep_done, tmr_err, wb_drop
 
+Instance names
+--------------
+
+Tests force upsets into single replicas by hierarchical name, so these names
+are part of the interface. In ``ns_tmr_reg`` the replicas are one packed
+register ``replica_q[NUM_REP-1:0][WIDTH-1:0]``; replica i is bits
+``i*WIDTH +: WIDTH``.
+
+====================  ======================================================
+unit                  instances
+====================  ======================================================
+``nibble_scrub``      ``u_sched``, ``u_wr_port``, ``u_rd_port``,
+                      ``u_mem_port``, ``u_ecc_pipe``, ``u_scrub_ctrl``,
+                      ``u_err_report``
+``ns_slot_sched``     ``u_frame_tmr`` (one-hot frame counter),
+                      ``u_sweep_tmr`` (sweep pointer)
+``ns_mem_port``       ``u_cmd_tmr`` (en, we, address), ``u_token_tmr``
+``ns_ecc_pipe``       ``u_token_d_tmr``, ``u_token_c_tmr``, ``u_token_s_tmr``
+``ns_wr_port``        ``u_snoop_tmr``
+``ns_scrub_ctrl``     ``u_queue_tmr`` (valid and address of every entry)
+====================  ======================================================
+
 The memory port selects exactly one source per slot by the strobe: the
 write command in the write slot, the client read command and token in the
 read slot, the scrub read command and token in the scrub slot, the
