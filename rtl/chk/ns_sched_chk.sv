@@ -1,0 +1,113 @@
+// Schedule checker for ns_slot_sched: one strobe of each kind per frame in its
+// fixed phase, none in idle phases, and a sweep pointer that only
+// steps by one (or wraps to 0) in a scrub slot with scrub_en and stays below DEPTH.
+module ns_sched_chk
+  import ns_pkg::*;
+#(
+    parameter int unsigned FRAME_LEN = 4,
+    parameter int unsigned DEPTH = 4096,
+    parameter int unsigned ADDR_W = 12,
+    parameter int unsigned TMR_CTRL = 1
+) (
+    input logic               clk,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+    input logic               rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic               scrub_en,
+    input slot_t              sched_all_slot_g,
+    input logic  [ADDR_W-1:0] sched_scrub_ptr_g,
+    /* verilator lint_off UNUSEDSIGNAL */  // checked only without replicas: upsets set it
+    input logic               sched_rep_tmr_err_g
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
+  // Independent phase reference: phase FRAME_LEN-1 in reset, phase 0 in the
+  // first cycle out of reset, then one step per cycle.
+  int unsigned phase_ref_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_ref_q <= FRAME_LEN - 1;
+    end else if (phase_ref_q == FRAME_LEN - 1) begin
+      phase_ref_q <= 0;
+    end else begin
+      phase_ref_q <= phase_ref_q + 1;
+    end
+  end
+
+  logic              scrub_step_g;
+  logic [ADDR_W-1:0] ptr_next_g;
+
+  always_comb begin
+    scrub_step_g = sched_all_slot_g.scrub && scrub_en;
+    ptr_next_g   = (sched_scrub_ptr_g == LAST_ADDR) ? '0 : sched_scrub_ptr_g + ADDR_W'(1);
+  end
+
+  a_slot_onehot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_all_slot_g))
+  else $error("ns_sched_chk: more than one slot strobe in a cycle");
+
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_slot_g.write == (phase_ref_q == PHASE_WRITE))
+  else $error("ns_sched_chk: write strobe out of its phase");
+
+  a_read_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_slot_g.read == (phase_ref_q == PHASE_READ))
+  else $error("ns_sched_chk: read strobe out of its phase");
+
+  a_scrub_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_slot_g.scrub == (phase_ref_q == PHASE_SCRUB))
+  else $error("ns_sched_chk: scrub strobe out of its phase");
+
+  a_writeback_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_slot_g.writeback == (phase_ref_q == PHASE_WRITEBACK))
+  else $error("ns_sched_chk: write-back strobe out of its phase");
+
+  a_idle_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_ref_q >= PHASE_IDLE_FIRST |-> sched_all_slot_g == '0)
+  else $error("ns_sched_chk: slot strobe in an idle phase");
+
+  // Frame-relative form, independent of the reference counter.
+  a_write_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_slot_g.write |=> !sched_all_slot_g.write [* FRAME_LEN - 1] ##1 sched_all_slot_g.write)
+  else $error("ns_sched_chk: write strobe not once per frame");
+
+  a_ptr_step :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_step_g |=> sched_scrub_ptr_g == $past(
+      ptr_next_g
+  ))
+  else $error("ns_sched_chk: sweep pointer did not step by one or wrap to 0");
+
+  a_ptr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub_step_g |=> $stable(sched_scrub_ptr_g))
+  else $error("ns_sched_chk: sweep pointer moved outside a scrub slot with scrub_en");
+
+  // With DEPTH = 2**ADDR_W every pointer value is in range.
+  if (longint'(DEPTH) < (longint'(1) << ADDR_W)) begin : gen_ptr_range
+    a_ptr_range :
+    assert property (@(posedge clk) disable iff (!rst_n) sched_scrub_ptr_g <= LAST_ADDR)
+    else $error("ns_sched_chk: sweep pointer at or above DEPTH");
+  end
+
+  if (TMR_CTRL == 0) begin : gen_single
+    a_no_tmr_err :
+    assert property (@(posedge clk) disable iff (!rst_n) !sched_rep_tmr_err_g)
+    else $error("ns_sched_chk: replica mismatch reported without replicas");
+  end
+
+endmodule
+
+bind ns_slot_sched ns_sched_chk #(
+    .FRAME_LEN(FRAME_LEN),
+    .DEPTH    (DEPTH),
+    .ADDR_W   (ADDR_W),
+    .TMR_CTRL (TMR_CTRL)
+) u_ns_sched_chk (.*);

@@ -1,0 +1,98 @@
+// Slot scheduler: one-hot frame counter and background sweep pointer, both in
+// triple modular redundancy, with one issue-slot strobe per kind per frame.
+module ns_slot_sched
+  import ns_pkg::*;
+#(
+    parameter int unsigned FRAME_LEN = 4,
+    parameter int unsigned DEPTH = 4096,
+    parameter int unsigned ADDR_W = 12,
+    parameter int unsigned TMR_CTRL = 1
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               scrub_en,
+    output slot_t              sched_all_slot_g,
+    output logic  [ADDR_W-1:0] sched_scrub_ptr_g,
+    output logic               sched_rep_tmr_err_g
+);
+
+  localparam int unsigned NUM_REP = num_replicas(TMR_CTRL);
+  // Held in reset so that no slot strobe can fire; the first cycle out of
+  // reset is then phase 0.
+  localparam logic [FRAME_LEN-1:0] FRAME_RESET = {1'b1, {(FRAME_LEN - 1) {1'b0}}};
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
+  if (FRAME_LEN < MIN_FRAME_LEN) begin : gen_frame_len_check
+    $fatal(1, "ns_slot_sched: FRAME_LEN %0d is below %0d", FRAME_LEN, MIN_FRAME_LEN);
+  end
+  if (ADDR_W < 1 || ADDR_W > 32) begin : gen_addr_w_check
+    $fatal(1, "ns_slot_sched: ADDR_W %0d is outside 1 to 32", ADDR_W);
+  end
+  if (DEPTH < 2 || longint'(DEPTH) > (longint'(1) << ADDR_W)) begin : gen_depth_check
+    $fatal(1, "ns_slot_sched: DEPTH %0d is outside 2 to 2**ADDR_W", DEPTH);
+  end
+  if (TMR_CTRL > 1) begin : gen_tmr_check
+    $fatal(1, "ns_slot_sched: TMR_CTRL must be 0 or 1");
+  end
+
+  logic [NUM_REP-1:0]                frame_en_rep;
+  logic [NUM_REP-1:0][FRAME_LEN-1:0] frame_next_rep;
+  logic [NUM_REP-1:0][FRAME_LEN-1:0] frame_voted_rep;
+  logic                              frame_mismatch;
+  logic [NUM_REP-1:0]                sweep_en_rep;
+  logic [NUM_REP-1:0][   ADDR_W-1:0] sweep_next_rep;
+  logic [NUM_REP-1:0][   ADDR_W-1:0] sweep_voted_rep;
+  logic                              sweep_mismatch;
+
+  // Every replica computes its next state from its own voter, so one upset
+  // anywhere in a counter's logic is outvoted in the next cycle.
+  always_comb begin
+    for (int i = 0; i < int'(NUM_REP); i++) begin
+      frame_en_rep[i]   = 1'b1;
+      frame_next_rep[i] = {frame_voted_rep[i][FRAME_LEN-2:0], frame_voted_rep[i][FRAME_LEN-1]};
+      sweep_en_rep[i]   = frame_voted_rep[i][PHASE_SCRUB] && scrub_en;
+      if (sweep_voted_rep[i] == LAST_ADDR) begin
+        sweep_next_rep[i] = '0;
+      end else begin
+        sweep_next_rep[i] = sweep_voted_rep[i] + ADDR_W'(1);
+      end
+    end
+  end
+
+  ns_tmr_reg #(
+      .WIDTH      (FRAME_LEN),
+      .TMR_CTRL   (TMR_CTRL),
+      .RESET_VALUE(FRAME_RESET)
+  ) u_frame_tmr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en_rep  (frame_en_rep),
+      .d_rep   (frame_next_rep),
+      .q_rep   (frame_voted_rep),
+      .mismatch(frame_mismatch)
+  );
+
+  ns_tmr_reg #(
+      .WIDTH      (ADDR_W),
+      .TMR_CTRL   (TMR_CTRL),
+      .RESET_VALUE('0)
+  ) u_sweep_tmr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en_rep  (sweep_en_rep),
+      .d_rep   (sweep_next_rep),
+      .q_rep   (sweep_voted_rep),
+      .mismatch(sweep_mismatch)
+  );
+
+  // Phases at and above PHASE_IDLE_FIRST decode to no strobe.
+  always_comb begin
+    sched_all_slot_g.write     = frame_voted_rep[0][PHASE_WRITE];
+    sched_all_slot_g.read      = frame_voted_rep[0][PHASE_READ];
+    sched_all_slot_g.scrub     = frame_voted_rep[0][PHASE_SCRUB];
+    sched_all_slot_g.writeback = frame_voted_rep[0][PHASE_WRITEBACK];
+    sched_scrub_ptr_g          = sweep_voted_rep[0];
+    sched_rep_tmr_err_g        = frame_mismatch || sweep_mismatch;
+  end
+
+endmodule
