@@ -1,0 +1,166 @@
+// Bound checker for ns_ecc_pipe: fixed three-cycle token transit from stage M
+// to the result, order kept, one-hot status, and wb_ok only ever cleared.
+module ns_pipe_chk
+  import ns_pkg::*;
+#(
+    parameter int unsigned DATA_W = 32,
+    parameter int unsigned ADDR_W = 12
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input ns_types#(DATA_W, ADDR_W)::token_t      memp_pipe_token_m,
+    input ns_types#(DATA_W, ADDR_W)::snoop_t      wrp_all_snoop_m,
+    input ns_types#(DATA_W, ADDR_W)::ecc_result_t pipe_all_result_s,
+    input ns_types#(DATA_W, ADDR_W)::token_t      token_d,
+    input ns_types#(DATA_W, ADDR_W)::token_t      token_c,
+    input ns_types#(DATA_W, ADDR_W)::token_t      token_s
+);
+
+  typedef ns_types#(DATA_W, ADDR_W)::token_t token_t;
+
+  // Stage M to the result is D, C, S: three register stages.
+  localparam int unsigned PIPE_DEPTH = 3;
+
+  // Reference history kept by the checker itself: entry i is the stage-M
+  // token of i+1 cycles ago. Reset clears it as it clears the pipe.
+  token_t [PIPE_DEPTH-1:0] token_m_past;
+  token_t                  token_m_expected;
+  token_t                  token_result;
+  logic                    wb_ok_d_past;
+  logic                    wb_ok_c_past;
+  logic                    result_is_token_s;
+  logic                    stage_d_in_step;
+  logic                    stage_c_in_step;
+  logic                    stage_s_in_step;
+
+  // Two tokens are the same read if all but wb_ok agree.
+  /* verilator lint_off UNUSEDSIGNAL */  // wb_ok may legally differ: the snoop clears it
+  function automatic logic same_read(input token_t token_a, input token_t token_b);
+    return (token_a.valid == token_b.valid) && (token_a.src_scrub == token_b.src_scrub)
+        && (token_a.addr_err == token_b.addr_err) && (token_a.addr == token_b.addr);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic snoop_hit_d;
+  logic snoop_hit_c;
+  logic snoop_hit_s;
+  logic snoop_hit_d_past;
+  logic snoop_hit_c_past;
+  logic result_matches_expected;
+  logic result_in_range;
+  logic result_out_of_range;
+  logic result_empty;
+  logic status_is_one_hot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_m_past     <= '0;
+      wb_ok_d_past     <= 1'b0;
+      wb_ok_c_past     <= 1'b0;
+      snoop_hit_d_past <= 1'b0;
+      snoop_hit_c_past <= 1'b0;
+    end else begin
+      token_m_past     <= {token_m_past[PIPE_DEPTH-2:0], memp_pipe_token_m};
+      wb_ok_d_past     <= token_d.wb_ok;
+      wb_ok_c_past     <= token_c.wb_ok;
+      snoop_hit_d_past <= token_d.valid && snoop_hit_d;
+      snoop_hit_c_past <= token_c.valid && snoop_hit_c;
+    end
+  end
+
+  always_comb begin
+    snoop_hit_d = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_d.addr);
+    snoop_hit_c = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_c.addr);
+    snoop_hit_s = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_s.addr);
+    token_m_expected = token_m_past[PIPE_DEPTH-1];
+    token_result = pipe_all_result_s.token;
+    result_matches_expected = token_result.valid
+        && (token_result.addr == token_m_expected.addr)
+        && (token_result.src_scrub == token_m_expected.src_scrub)
+        && (token_result.addr_err == token_m_expected.addr_err);
+    stage_d_in_step = same_read(token_d, token_m_past[0]);
+    stage_c_in_step = same_read(token_c, token_m_past[1]);
+    stage_s_in_step = same_read(token_s, token_m_past[2]);
+    result_is_token_s = same_read(token_result, token_s);
+    result_in_range = token_result.valid && !token_result.addr_err;
+    result_out_of_range = token_result.valid && token_result.addr_err;
+    result_empty = (pipe_all_result_s.status == '0) && (pipe_all_result_s.data == '0)
+        && (pipe_all_result_s.codeword == '0);
+    status_is_one_hot = $onehot(pipe_all_result_s.status);
+  end
+
+  token_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    token_m_expected.valid |-> result_matches_expected)
+  else $error("ns_pipe_chk: a stage-M token did not reach the result three cycles later intact");
+
+  // Every result is the stage-M token of exactly three cycles before, so no
+  // token is created, lost, duplicated or overtaken.
+  token_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    token_result.valid |-> (token_m_expected.valid && result_matches_expected))
+  else $error("ns_pipe_chk: a result token is not the stage-M token of three cycles before");
+
+  // Each stage holds the stage-M token of one, two and three cycles before.
+  stages_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_d_in_step && stage_c_in_step && stage_s_in_step)
+  else $error("ns_pipe_chk: a stage token is not the stage-M token of its age");
+
+  result_from_stage_s :
+  assert property (@(posedge clk) disable iff (!rst_n) result_is_token_s)
+  else $error("ns_pipe_chk: the result token is not the stage-S token");
+
+  status_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) result_in_range |-> status_is_one_hot)
+  else $error("ns_pipe_chk: status of an in-range result is not one-hot");
+
+  addr_err_result_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) result_out_of_range |-> result_empty)
+  else $error("ns_pipe_chk: an address-error result carries status or data");
+
+  wb_ok_never_set_d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_d.valid && token_d.wb_ok) |-> token_m_past[0].wb_ok)
+  else $error("ns_pipe_chk: wb_ok set again between stages M and D");
+
+  wb_ok_never_set_c :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_c.valid && token_c.wb_ok) |-> wb_ok_d_past)
+  else $error("ns_pipe_chk: wb_ok set again between stages D and C");
+
+  wb_ok_never_set_s :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_s.valid && token_s.wb_ok) |-> wb_ok_c_past)
+  else $error("ns_pipe_chk: wb_ok set again between stages C and S");
+
+  wb_ok_never_set_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_result.valid && token_result.wb_ok) |-> token_s.wb_ok)
+  else $error("ns_pipe_chk: wb_ok set again between stage S and the result");
+
+  wb_ok_never_set_end_to_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_result.valid && token_result.wb_ok) |-> token_m_expected.wb_ok)
+  else $error("ns_pipe_chk: wb_ok of a result set although its stage-M token had it clear");
+
+  // A client write cancels the write-back of every in-flight read of its
+  // address, including the result leaving S in that same cycle.
+  snoop_clears_d :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_hit_d_past |-> !token_c.wb_ok)
+  else $error("ns_pipe_chk: write snoop did not clear wb_ok of the stage-D token");
+
+  snoop_clears_c :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_hit_c_past |-> !token_s.wb_ok)
+  else $error("ns_pipe_chk: write snoop did not clear wb_ok of the stage-C token");
+
+  snoop_clears_s :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_s.valid && snoop_hit_s) |-> !token_result.wb_ok)
+  else $error("ns_pipe_chk: write snoop did not clear wb_ok of the result");
+
+endmodule
+
+bind ns_ecc_pipe ns_pipe_chk #(
+    .DATA_W(DATA_W),
+    .ADDR_W(ADDR_W)
+) u_ns_pipe_chk (.*);
