@@ -1,0 +1,304 @@
+"""ns_slot_sched bench: slot sequence, sweep pointer and its wrap, sweep length, scrub_en pause,
+reset in mid-frame, and single-replica upsets in the frame counter and sweep pointer.
+
+The expectation is written from the specification's "Frame and slot schedule" and "Scrub reads"
+sections: cycle n after reset is phase n mod FRAME_LEN; the pointer is 0 in cycle 0 and steps
+(wrapping at DEPTH-1) at the end of each scrub slot with scrub_en high.
+"""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
+
+FRAME_LEN = int(os.environ["NS_FRAME_LEN"])
+DEPTH = int(os.environ["NS_DEPTH"])
+ADDR_W = int(os.environ["NS_ADDR_W"])
+TMR_CTRL = int(os.environ["NS_TMR_CTRL"])
+NUM_REP = 3 if TMR_CTRL else 1
+
+# slot_t is packed {writeback, scrub, read, write}: phase p strobes bit p.
+PHASE_WRITE = 0
+PHASE_READ = 1
+PHASE_SCRUB = 2
+PHASE_WRITEBACK = 3
+NUM_SLOT_PHASES = 4
+GRANT_STROBES = (1 << PHASE_WRITE) | (1 << PHASE_READ)
+SWEEP_CYCLES = DEPTH * FRAME_LEN
+
+# Bits per replica of each triplicated register (specification, "Triple modular redundancy").
+TMR_WIDTH = {"u_frame_tmr": FRAME_LEN, "u_sweep_tmr": ADDR_W}
+
+
+def slot_of(phase):
+    return 1 << phase if phase < NUM_SLOT_PHASES else 0
+
+
+class SchedModel:
+    def __init__(self):
+        self.in_reset = True
+        self.phase = FRAME_LEN - 1
+        self.ptr = 0
+
+    def reset(self):
+        self.in_reset = True
+        self.phase = FRAME_LEN - 1
+        self.ptr = 0
+
+    def clock(self, rst_n, scrub_en):
+        """One rising edge; rst_n and scrub_en as sampled at that edge."""
+        if not rst_n:
+            self.reset()
+            return
+        self.in_reset = False
+        if self.phase == PHASE_SCRUB and scrub_en:
+            self.ptr = 0 if self.ptr == DEPTH - 1 else self.ptr + 1
+        self.phase = (self.phase + 1) % FRAME_LEN
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = SchedModel()
+        self.rst_n = 0
+        self.scrub_en = 0
+        self.cycle = -1  # cycle number since the last reset release
+        self.checked = 0
+        self.last_ptr = 0
+        self.upsets = 0
+        self.scrub_zero_cycles = []  # cycles at which a scrub slot read address 0
+        self.scrub_reads = []  # (cycle, address) of every scrub slot with scrub_en high
+
+    def set_scrub_en(self, value):
+        self.scrub_en = int(value)
+        self.dut.scrub_en.value = self.scrub_en
+
+    def read_outputs(self):
+        dut = self.dut
+        return (int(dut.sched_all_slot_g.value), int(dut.sched_scrub_ptr_g.value),
+                int(dut.sched_rep_tmr_err_g.value))
+
+    def upset(self, instance, replica, bit):
+        width = TMR_WIDTH[instance]
+        handle = getattr(self.dut, instance).replica_q
+        word = int(handle.value)
+        handle.value = word ^ (1 << (replica * width + bit))
+        self.upsets += 1
+
+    async def tick(self, upset=None, compare=True):
+        """One clock cycle: edge, optional upset just after it, then outputs read and checked.
+
+        Returns (observed, expected) output tuples; compare=False only records them.
+        """
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        # The cycle that just ended: a scrub slot with scrub_en high read the observed pointer.
+        if not self.model.in_reset and self.model.phase == PHASE_SCRUB and self.scrub_en:
+            self.scrub_reads.append((self.cycle, self.last_ptr))
+            if self.last_ptr == 0:
+                self.scrub_zero_cycles.append(self.cycle)
+        self.model.clock(self.rst_n, self.scrub_en)
+        self.cycle = -1 if self.model.in_reset else self.cycle + 1
+        if upset is not None:
+            # Flops have taken this edge's values only once the read-write phase is reached.
+            await ReadWrite()
+            self.upset(*upset)
+        await ReadOnly()
+        observed = self.read_outputs()
+        self.last_ptr = observed[1]
+        expect_err = int(upset is not None and TMR_CTRL == 1)
+        expected = (slot_of(self.model.phase), self.model.ptr, expect_err)
+        if compare:
+            self.compare(observed, expected, upset)
+        await Timer(1, unit="ns")
+        return observed, expected
+
+    def compare(self, observed, expected, upset):
+        slot, ptr, tmr_err = observed
+        where = f"cycle {self.cycle} phase {self.model.phase}" + (f" upset {upset}" if upset else "")
+        if self.model.in_reset:
+            assert slot & GRANT_STROBES == 0, f"{where}: grant strobe {slot:#x} in reset"
+            assert ptr == 0, f"{where}: pointer {ptr} in reset"
+            assert tmr_err == 0, f"{where}: tmr_err in reset"
+            return
+        assert slot == expected[0], f"{where}: slot {slot:#06b} expected {expected[0]:#06b}"
+        assert ptr == expected[1], f"{where}: pointer {ptr} expected {expected[1]}"
+        assert tmr_err == expected[2], f"{where}: sched_rep_tmr_err_g {tmr_err} expected {expected[2]}"
+        self.checked += 1
+
+    async def reset(self, cycles=3):
+        """Assert rst_n asynchronously in mid-cycle, check at once, release after a falling edge."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        await Timer(self.rng.randrange(1, 9), unit="ns")
+        dut.rst_n.value = 0
+        self.rst_n = 0
+        self.model.reset()
+        await Timer(1, unit="ns")
+        await ReadOnly()
+        self.compare(self.read_outputs(), None, None)
+        await Timer(1, unit="ns")
+        for _ in range(cycles):
+            await self.tick()
+        await FallingEdge(dut.clk)
+        await Timer(self.rng.randrange(1, 9), unit="ns")
+        dut.rst_n.value = 1
+        self.rst_n = 1
+
+    async def run(self, cycles, scrub_en_high=1.0, upset_every=0):
+        """Run cycles with random scrub_en; optionally a random single upset every few cycles."""
+        next_upset = self.rng.randrange(2, upset_every) if upset_every else None
+        for _ in range(cycles):
+            upset = None
+            if next_upset is not None:
+                next_upset -= 1
+                if next_upset == 0:
+                    upset = self.random_upset()
+                    next_upset = self.rng.randrange(2, upset_every)
+            await self.tick(upset)
+            self.set_scrub_en(self.rng.random() < scrub_en_high)
+
+    def random_upset(self, instance=None):
+        instance = instance or self.rng.choice(sorted(TMR_WIDTH))
+        return (instance, self.rng.randrange(NUM_REP), self.rng.randrange(TMR_WIDTH[instance]))
+
+
+async def start(dut, seed):
+    bench = Bench(dut, seed)
+    Clock(dut.clk, 20, unit="ns").start()
+    dut.rst_n.value = 0
+    bench.set_scrub_en(1)
+    # Flops start from random values; reset is held for a few edges first.
+    await Timer(3, unit="ns")
+    for _ in range(2):
+        await bench.tick()
+    # Garbage deposited into every replica during reset is cleared by the next edge.
+    for instance, width in TMR_WIDTH.items():
+        getattr(dut, instance).replica_q.value = bench.rng.getrandbits(NUM_REP * width)
+    for _ in range(2):
+        await bench.tick()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.rst_n = 1
+    return bench
+
+
+def check_sweeps(bench, sweeps):
+    """Sweep length from the scrub reads of address 0, measured on the outputs."""
+    zeros = bench.scrub_zero_cycles
+    assert len(zeros) >= sweeps + 1, f"only {len(zeros)} scrub reads of address 0 seen"
+    lengths = [later - earlier for earlier, later in zip(zeros, zeros[1:])]
+    bench.dut._log.info("measured sweep length: %s cycles (DEPTH %d x FRAME_LEN %d = %d)",
+                        lengths, DEPTH, FRAME_LEN, SWEEP_CYCLES)
+    assert all(length == SWEEP_CYCLES for length in lengths), f"sweep lengths {lengths}"
+    # Every address read exactly once per sweep, in order, wrapping at DEPTH-1.
+    first = next(i for i, (_, addr) in enumerate(bench.scrub_reads) if addr == 0)
+    addresses = [addr for _, addr in bench.scrub_reads[first:first + DEPTH + 1]]
+    assert addresses == list(range(DEPTH)) + [0], "sweep does not visit 0..DEPTH-1 in order"
+
+
+@cocotb.test()
+async def schedule_and_sweep(dut):
+    """Slot sequence over many frames, sweep wrap, measured sweep length, scrub_en pause."""
+    bench = await start(dut, 1)
+    # The first cycle after release is cycle 0: a write slot, pointer 0.
+    observed, _ = await bench.tick()
+    assert bench.cycle == 0 and observed[0] == 1 << PHASE_WRITE and observed[1] == 0, \
+        f"cycle 0 outputs {observed}"
+    await bench.run(2 * SWEEP_CYCLES + 3 * FRAME_LEN)
+    check_sweeps(bench, 2)
+    # Pause and resume: the pointer holds while scrub_en is low, including long pauses.
+    for scrub_en_high in (0.5, 0.1, 0.9):
+        await bench.run(40 * FRAME_LEN, scrub_en_high=scrub_en_high)
+    held = bench.model.ptr
+    bench.set_scrub_en(0)
+    await bench.run(50 * FRAME_LEN, scrub_en_high=0.0)
+    assert bench.model.ptr == held and int(dut.sched_scrub_ptr_g.value) == held, "pointer moved"
+    await bench.run(10 * FRAME_LEN, scrub_en_high=1.0)
+    assert bench.model.ptr != held, "pointer did not resume"
+    dut._log.info("schedule: %d cycles checked", bench.checked)
+
+
+@cocotb.test()
+async def reset_mid_frame(dut):
+    """Reset asserted at every phase and sub-cycle time; cycle 0 is phase 0 with pointer 0."""
+    bench = await start(dut, 2)
+    for index in range(4 * FRAME_LEN):
+        await bench.run(bench.rng.randrange(1, 6 * FRAME_LEN), scrub_en_high=0.8)
+        await bench.reset(cycles=bench.rng.randrange(1, 4))
+        observed, _ = await bench.tick()
+        assert bench.cycle == 0 and observed[0] == 1 << PHASE_WRITE and observed[1] == 0, \
+            f"reset {index}: cycle 0 outputs {observed}"
+    await bench.run(8 * FRAME_LEN)
+    assert bench.checked > 4 * FRAME_LEN * 4, "too few cycles checked"
+
+
+@cocotb.test()
+async def upsets_outvoted(dut):
+    """One-bit upsets in any replica leave every output unchanged; tmr_err in the upset cycle."""
+    assert TMR_CTRL == 1, "this test needs the triplicated build"
+    bench = await start(dut, 3)
+    # Every replica and bit of the frame counter, in every phase (slot boundaries included).
+    for replica in range(NUM_REP):
+        for bit in range(FRAME_LEN):
+            for phase in range(FRAME_LEN):
+                while (bench.model.phase + 1) % FRAME_LEN != phase:
+                    await bench.tick()
+                await bench.tick(("u_frame_tmr", replica, bit))
+                assert bench.model.phase == phase
+                await bench.tick()
+    # Consecutive upsets in different replicas never add up.
+    for instance in sorted(TMR_WIDTH):
+        for replica in range(NUM_REP):
+            await bench.tick((instance, replica, bench.rng.randrange(TMR_WIDTH[instance])))
+        for replica in range(NUM_REP):
+            await bench.tick((instance, replica, TMR_WIDTH[instance] - 1))
+    # Three sweeps with random upsets; at each wrap, upsets in the cycles around it.
+    for sweep in range(3):
+        while not (bench.model.ptr == DEPTH - 1 and (bench.model.phase + 1) % FRAME_LEN == PHASE_READ):
+            upset = bench.random_upset() if bench.rng.random() < 0.05 else None
+            await bench.tick(upset)
+        replica = sweep % NUM_REP
+        await bench.tick(("u_frame_tmr", replica, PHASE_SCRUB))  # phase 1, pointer DEPTH-1
+        await bench.tick(("u_sweep_tmr", replica, 0))  # the wrap cycle: scrub slot at DEPTH-1
+        await bench.tick(("u_sweep_tmr", (replica + 1) % NUM_REP, bench.rng.randrange(ADDR_W)))
+        assert bench.model.ptr == 0
+    check_sweeps(bench, 2)
+    # Random upsets with scrub_en toggling.
+    await bench.run(400 * FRAME_LEN, scrub_en_high=0.7, upset_every=9)
+    dut._log.info("upsets: %d injected, %d cycles checked", bench.upsets, bench.checked)
+    assert bench.upsets > 3 * FRAME_LEN * FRAME_LEN + 100
+
+
+@cocotb.test()
+async def upsets_shift_schedule(dut):
+    """Without TMR the same upsets reach the flops and change the schedule.
+
+    Runs without the bound checkers: their schedule assertions would rightly fire here.
+    """
+    assert TMR_CTRL == 0, "this test needs the single-copy build"
+    bench = await start(dut, 4)
+    shifted = {instance: 0 for instance in TMR_WIDTH}
+    trials = 0
+    for instance in sorted(TMR_WIDTH):
+        bits = range(FRAME_LEN) if instance == "u_frame_tmr" else range(ADDR_W)
+        for bit in bits:
+            await bench.run(bench.rng.randrange(1, 3 * FRAME_LEN))
+            differs = False
+            observed, expected = await bench.tick((instance, 0, bit), compare=False)
+            differs |= observed[:2] != expected[:2]
+            assert observed[2] == 0, "tmr_err high without TMR"
+            for _ in range(2 * FRAME_LEN):
+                observed, expected = await bench.tick(compare=False)
+                differs |= observed[:2] != expected[:2]
+                bench.set_scrub_en(1)
+            assert differs, f"upset {instance} bit {bit} did not change the schedule"
+            shifted[instance] += 1
+            trials += 1
+            await bench.reset()
+            await bench.tick()
+    dut._log.info("schedule changed by %s of %d upsets", shifted, trials)
+    assert trials == FRAME_LEN + ADDR_W
