@@ -1,0 +1,34 @@
+"""Unit tests of the ECC units: Hsiao encoder and decoder at every tested width, and the
+correction pipeline with and without TMR."""
+
+import pytest
+
+import sim
+
+WIDTHS = [8, 16, 32, 64]
+DECODER_TESTS = ["decoder_every_single_and_double_error", "decoder_three_or_more_errors",
+                 "decoder_every_syndrome"]
+PIPE_TESTS = ["back_to_back_reads", "sparse_reads_and_snoops", "snoop_clears_wb_ok_in_each_stage",
+              "reset_mid_pipeline"]
+
+
+@pytest.mark.parametrize("data_w", WIDTHS)
+def test_hsiao_enc(data_w):
+    sim.run("ns_hsiao_enc", "unit.tb_hsiao", parameters={"DATA_W": data_w},
+            tag=f"enc_w{data_w}", testcase=["encoder_matches_model"])
+
+
+@pytest.mark.parametrize("data_w", WIDTHS)
+def test_hsiao_dec(data_w):
+    sim.run("ns_hsiao_dec", "unit.tb_hsiao", parameters={"DATA_W": data_w},
+            tag=f"dec_w{data_w}", testcase=DECODER_TESTS)
+
+
+@pytest.mark.parametrize("data_w, addr_w, tmr_ctrl", [(32, 12, 1), (16, 6, 0)],
+                         ids=["w32_tmr1", "w16_tmr0"])
+def test_ecc_pipe(data_w, addr_w, tmr_ctrl):
+    # Upsets into single replicas exist only where there are three of them.
+    testcases = PIPE_TESTS + (["single_replica_upsets"] if tmr_ctrl else [])
+    sim.run("ns_ecc_pipe", "unit.tb_ecc_pipe",
+            parameters={"DATA_W": data_w, "ADDR_W": addr_w, "TMR_CTRL": tmr_ctrl},
+            tag=f"pipe_w{data_w}_tmr{tmr_ctrl}", testcase=testcases)
