@@ -24,9 +24,7 @@ def build_root():
     return Path(os.environ.get("NS_BUILD_DIR", REPO / "build")) / "sim"
 
 
-def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=(),
-        testcase=None, checkers=True, extra_env=None):
-    """Build toplevel with parameters and run the cocotb module; fail unless every test passed."""
+def _build(toplevel, parameters, tag, extra_sources, checkers, build_args=()):
     parameters = dict(parameters or {})
     key = f"{toplevel}-{sorted(parameters.items())}-{tag}-{checkers}"
     build_dir = build_root() / f"{toplevel}_{tag}_{hashlib.sha1(key.encode()).hexdigest()[:8]}"
@@ -38,13 +36,17 @@ def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=()
         hdl_toplevel=toplevel,
         parameters=parameters,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-Wno-fatal", "-CFLAGS", "-O1"],
+                    "-Wno-fatal", "-CFLAGS", "-O1"] + list(build_args),
         build_dir=build_dir,
         always=True,
     )
+    return runner, build_dir
+
+
+def _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env, log_file=None):
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "tests"), os.environ.get("PYTHONPATH", "")])}
     env.update(extra_env or {})
-    results = runner.test(
+    return runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         build_dir=build_dir,
@@ -53,7 +55,40 @@ def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=()
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
+        log_file=log_file,
     )
+
+
+def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=(),
+        testcase=None, checkers=True, extra_env=None, build_args=()):
+    """Build toplevel with parameters and run the cocotb module; fail unless every test passed.
+
+    build_args: extra Verilator options for this build only.
+    """
+    runner, build_dir = _build(toplevel, parameters, tag, extra_sources, checkers, build_args)
+    results = _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env)
     num_tests, num_failed = get_results(results)
     assert num_tests > 0, f"{test_module}: no cocotb test ran"
     assert num_failed == 0, f"{test_module}: {num_failed} of {num_tests} cocotb tests failed"
+
+
+def run_expect_failure(toplevel, test_module, message, parameters=None, tag="", seed=1,
+                       extra_sources=(), testcase=None, extra_env=None):
+    """Build with the checkers and run; fail unless the run fails and its log holds message.
+
+    For a stimulus that breaks a rule a bound checker guards: the assertion aborts the run.
+    """
+    runner, build_dir = _build(toplevel, parameters, tag, extra_sources, True)
+    log_file = build_dir / "expect_failure.log"
+    failed = False
+    try:
+        results = _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env,
+                        log_file=log_file)
+        num_tests, num_failed = get_results(results)
+        failed = num_tests == 0 or num_failed > 0
+    except (SystemExit, RuntimeError):
+        failed = True
+    log = log_file.read_text(errors="replace") if log_file.exists() else ""
+    assert failed, f"{test_module}: the run passed, but it must fail with {message!r}"
+    assert message in log, f"{test_module}: the run failed without {message!r}; see {log_file}"
+    return log
