@@ -246,7 +246,8 @@ Reset and cycle numbering
 -------------------------
 
 During reset the frame counter holds phase ``FRAME_LEN-1``, so no grant can
-be given. **Cycle 0** begins at the first rising edge of ``clk`` at which
+be given. At ``FRAME_LEN`` 4 the write-back strobe is high during reset; nothing
+issues from it, since the queue is held empty. **Cycle 0** begins at the first rising edge of ``clk`` at which
 ``rst_n`` is sampled high; it is phase 0 (a write slot), and cycle n is
 phase ``n mod FRAME_LEN``. Frame f is cycles ``f*FRAME_LEN`` to
 ``f*FRAME_LEN + FRAME_LEN - 1``. The sweep pointer is 0 in cycle 0.
@@ -313,7 +314,9 @@ The captured codeword (C) loads only when the D token is valid and has no
 address error; S loads the raw codeword and its syndrome only when the C
 token is. The result leaves combinationally from S: token, status,
 corrected data and corrected codeword. For an address-error token the
-status is all zero and the data and codeword are zero.
+status is all zero and the data and codeword are zero. While the S token is
+not valid the other result fields are don't-care; every consumer gates on
+the token's valid bit.
 
 Scrubbing, write-back and the hazard rule
 =========================================
