@@ -99,7 +99,7 @@ package ns_pkg;
     for (int col = 0; col < int'(data_w); col++) begin
       // Smallest odd weight of three or more that still has an unused column.
       col_weight = 3;
-      any_left = 1'b0;
+      any_left   = 1'b0;
       while (!any_left && col_weight <= check_w) begin
         for (int p = 0; p < int'(num_patterns); p++) begin
           if (pattern_weight[p] == col_weight && !used[p]) begin
@@ -202,6 +202,7 @@ package ns_pkg;
 
   // Width-dependent types. The class is only a parameterized namespace for
   // typedefs: it is never constructed.
+  /* verilator lint_off DECLFILENAME */  // a type namespace inside the package, not a file's unit
   class ns_types #(
       int unsigned DATA_W = 32,
       int unsigned ADDR_W = 12
@@ -252,5 +253,6 @@ package ns_pkg;
       logic [CODE_W-1:0] codeword;
     } wb_entry_t;
   endclass
+  /* verilator lint_on DECLFILENAME */
 
 endpackage
