@@ -1,0 +1,151 @@
+// Memory command register (stage M): picks the one source the slot strobe
+// allows, registers its command and read token, and drives every SRAM pin
+// from flops. Enable, write enable, address and token are triplicated.
+module ns_mem_port
+  import ns_pkg::*;
+#(
+    parameter  int unsigned DATA_W   = 32,
+    parameter  int unsigned ADDR_W   = 12,
+    parameter  int unsigned TMR_CTRL = 1,
+    localparam int unsigned CHECK_W  = check_width(DATA_W),
+    localparam int unsigned CODE_W   = DATA_W + CHECK_W
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  slot_t                                            sched_all_slot_g,
+    input  ns_types#(DATA_W, ADDR_W)::mem_cmd_t              wrp_memp_cmd_g,
+    input  ns_types#(DATA_W, ADDR_W)::mem_cmd_t              rdp_memp_cmd_g,
+    input  ns_types#(DATA_W, ADDR_W)::mem_cmd_t              scrub_memp_rdcmd_g,
+    input  ns_types#(DATA_W, ADDR_W)::mem_cmd_t              scrub_memp_wbcmd_g,
+    input  ns_types#(DATA_W, ADDR_W)::token_t                rdp_memp_token_g,
+    input  ns_types#(DATA_W, ADDR_W)::token_t                scrub_memp_token_g,
+    output logic                                             mem_en,
+    output logic                                             mem_we,
+    output logic                                [ADDR_W-1:0] mem_addr,
+    output logic                                [CODE_W-1:0] mem_wdata,
+    output ns_types#(DATA_W, ADDR_W)::token_t                memp_pipe_token_m,
+    output logic                                             memp_rep_tmr_err_m
+);
+
+  typedef ns_types#(DATA_W, ADDR_W)::mem_cmd_t mem_cmd_t;
+  typedef ns_types#(DATA_W, ADDR_W)::token_t token_t;
+
+  // Protected part of the command: enable, write enable and address.
+  typedef struct packed {
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+  } cmd_ctrl_t;
+
+  localparam int unsigned NUM_REP = num_replicas(TMR_CTRL);
+  localparam int unsigned CMD_CTRL_W = 2 + ADDR_W;  // en, we and address
+  localparam int unsigned TOKEN_W = 4 + ADDR_W;  // valid, src_scrub, addr_err, wb_ok, address
+
+  if (DATA_W < MIN_DATA_W || DATA_W > MAX_DATA_W) begin : gen_data_w_check
+    $fatal(1, "ns_mem_port: DATA_W must be 8 to 64");
+  end
+  if (ADDR_W < 1 || ADDR_W > 32) begin : gen_addr_w_check
+    $fatal(1, "ns_mem_port: ADDR_W must be 1 to 32");
+  end
+  if (TMR_CTRL > 1) begin : gen_tmr_check
+    $fatal(1, "ns_mem_port: TMR_CTRL must be 0 or 1");
+  end
+
+  mem_cmd_t                sel_cmd_g;
+  token_t                  sel_token_g;
+  logic                    sel_en_g;
+  logic                    sel_we_g;
+  logic      [NUM_REP-1:0] cmd_en_rep;
+  cmd_ctrl_t [NUM_REP-1:0] cmd_d_rep;
+  cmd_ctrl_t [NUM_REP-1:0] cmd_q_rep;
+  logic                    cmd_mismatch;
+  logic      [NUM_REP-1:0] token_en_rep;
+  token_t    [NUM_REP-1:0] token_d_rep;
+  token_t    [NUM_REP-1:0] token_q_rep;
+  token_t    [NUM_REP-1:0] token_hold_rep;
+  logic                    token_mismatch;
+
+  // Only the slot strobe selects: a source's command is never looked at
+  // outside its own slot, so no source can steal another's access.
+  always_comb begin
+    sel_cmd_g   = '0;
+    sel_token_g = '0;
+    if (sched_all_slot_g.write) begin
+      sel_cmd_g = wrp_memp_cmd_g;
+    end else if (sched_all_slot_g.read) begin
+      sel_cmd_g   = rdp_memp_cmd_g;
+      sel_token_g = rdp_memp_token_g;
+    end else if (sched_all_slot_g.scrub) begin
+      sel_cmd_g   = scrub_memp_rdcmd_g;
+      sel_token_g = scrub_memp_token_g;
+    end else if (sched_all_slot_g.writeback) begin
+      sel_cmd_g = scrub_memp_wbcmd_g;
+    end
+    sel_en_g = sel_cmd_g.en;
+    sel_we_g = sel_cmd_g.en & sel_cmd_g.we;
+  end
+
+  // Enables load every cycle; the address holds unless a command is issued,
+  // which keeps the SRAM address pins quiet in idle cycles.
+  always_comb begin
+    for (int i = 0; i < int'(NUM_REP); i++) begin
+      cmd_en_rep[i]     = 1'b1;
+      cmd_d_rep[i].en   = sel_en_g;
+      cmd_d_rep[i].we   = sel_we_g;
+      cmd_d_rep[i].addr = sel_en_g ? sel_cmd_g.addr : cmd_q_rep[i].addr;
+    end
+  end
+
+  ns_tmr_reg #(
+      .WIDTH      (CMD_CTRL_W),
+      .TMR_CTRL   (TMR_CTRL),
+      .RESET_VALUE('0)
+  ) u_cmd_tmr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en_rep  (cmd_en_rep),
+      .d_rep   (cmd_d_rep),
+      .q_rep   (cmd_q_rep),
+      .mismatch(cmd_mismatch)
+  );
+
+  // Write data is covered by the code itself and needs no replicas or reset:
+  // nothing reads it before a write loads it.
+  always_ff @(posedge clk) begin
+    if (sel_we_g) begin
+      mem_wdata <= sel_cmd_g.wdata;
+    end
+  end
+
+  // The valid bit loads every cycle, the other fields only with a read.
+  always_comb begin
+    for (int i = 0; i < int'(NUM_REP); i++) begin
+      token_hold_rep[i]       = token_q_rep[i];
+      token_hold_rep[i].valid = 1'b0;
+      token_en_rep[i]         = 1'b1;
+      token_d_rep[i]          = sel_token_g.valid ? sel_token_g : token_hold_rep[i];
+    end
+  end
+
+  ns_tmr_reg #(
+      .WIDTH      (TOKEN_W),
+      .TMR_CTRL   (TMR_CTRL),
+      .RESET_VALUE('0)
+  ) u_token_tmr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en_rep  (token_en_rep),
+      .d_rep   (token_d_rep),
+      .q_rep   (token_q_rep),
+      .mismatch(token_mismatch)
+  );
+
+  always_comb begin
+    mem_en             = cmd_q_rep[0].en;
+    mem_we             = cmd_q_rep[0].we;
+    mem_addr           = cmd_q_rep[0].addr;
+    memp_pipe_token_m  = token_q_rep[0];
+    memp_rep_tmr_err_m = cmd_mismatch | token_mismatch;
+  end
+
+endmodule
