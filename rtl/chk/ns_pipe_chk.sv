@@ -21,6 +21,11 @@ module ns_pipe_chk
   // Stage M to the result is D, C, S: three register stages.
   localparam int unsigned PIPE_DEPTH = 3;
 
+  // Before the first reset the pipe holds random state and nothing can be
+  // checked; this simulation-only flag is the one value known from time zero.
+  /* verilator lint_off PROCASSINIT */  // flag must be known before any reset
+  bit                      reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   // Reference history kept by the checker itself: entry i is the stage-M
   // token of i+1 cycles ago. Reset clears it as it clears the pipe.
   token_t [PIPE_DEPTH-1:0] token_m_past;
@@ -50,6 +55,12 @@ module ns_pipe_chk
   logic result_out_of_range;
   logic result_empty;
   logic status_is_one_hot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,72 +100,72 @@ module ns_pipe_chk
   end
 
   token_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     token_m_expected.valid |-> result_matches_expected)
   else $error("ns_pipe_chk: a stage-M token did not reach the result three cycles later intact");
 
   // Every result is the stage-M token of exactly three cycles before, so no
   // token is created, lost, duplicated or overtaken.
   token_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     token_result.valid |-> (token_m_expected.valid && result_matches_expected))
   else $error("ns_pipe_chk: a result token is not the stage-M token of three cycles before");
 
   // Each stage holds the stage-M token of one, two and three cycles before.
   stages_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     stage_d_in_step && stage_c_in_step && stage_s_in_step)
   else $error("ns_pipe_chk: a stage token is not the stage-M token of its age");
 
   result_from_stage_s :
-  assert property (@(posedge clk) disable iff (!rst_n) result_is_token_s)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) result_is_token_s)
   else $error("ns_pipe_chk: the result token is not the stage-S token");
 
   status_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) result_in_range |-> status_is_one_hot)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) result_in_range |-> status_is_one_hot)
   else $error("ns_pipe_chk: status of an in-range result is not one-hot");
 
   addr_err_result_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) result_out_of_range |-> result_empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) result_out_of_range |-> result_empty)
   else $error("ns_pipe_chk: an address-error result carries status or data");
 
   wb_ok_never_set_d :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (token_d.valid && token_d.wb_ok) |-> token_m_past[0].wb_ok)
   else $error("ns_pipe_chk: wb_ok set again between stages M and D");
 
   wb_ok_never_set_c :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (token_c.valid && token_c.wb_ok) |-> wb_ok_d_past)
   else $error("ns_pipe_chk: wb_ok set again between stages D and C");
 
   wb_ok_never_set_s :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (token_s.valid && token_s.wb_ok) |-> wb_ok_c_past)
   else $error("ns_pipe_chk: wb_ok set again between stages C and S");
 
   wb_ok_never_set_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (token_result.valid && token_result.wb_ok) |-> token_s.wb_ok)
   else $error("ns_pipe_chk: wb_ok set again between stage S and the result");
 
   wb_ok_never_set_end_to_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (token_result.valid && token_result.wb_ok) |-> token_m_expected.wb_ok)
   else $error("ns_pipe_chk: wb_ok of a result set although its stage-M token had it clear");
 
   // A client write cancels the write-back of every in-flight read of its
   // address, including the result leaving S in that same cycle.
   snoop_clears_d :
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_hit_d_past |-> !token_c.wb_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snoop_hit_d_past |-> !token_c.wb_ok)
   else $error("ns_pipe_chk: write snoop did not clear wb_ok of the stage-D token");
 
   snoop_clears_c :
-  assert property (@(posedge clk) disable iff (!rst_n) snoop_hit_c_past |-> !token_s.wb_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snoop_hit_c_past |-> !token_s.wb_ok)
   else $error("ns_pipe_chk: write snoop did not clear wb_ok of the stage-C token");
 
   snoop_clears_s :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (token_s.valid && snoop_hit_s) |-> !token_result.wb_ok)
   else $error("ns_pipe_chk: write snoop did not clear wb_ok of the result");
 
