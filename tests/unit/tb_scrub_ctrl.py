@@ -10,7 +10,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
 
 from model import hsiao
 from model.wb_queue import WbQueue
@@ -29,7 +29,6 @@ PHASE_WRITE, PHASE_READ, PHASE_SCRUB, PHASE_WRITEBACK = 0, 1, 2, 3
 # ecc_status_t {uncorrectable, corrected, clean}
 CLEAN, CORRECTED, UNCORRECTABLE = 0b001, 0b010, 0b100
 TOKEN_W = 4 + ADDR_W
-MEM_CMD_W = 2 + ADDR_W + CODE_W
 
 
 def slot_of(phase):
@@ -112,14 +111,29 @@ class Bench:
         """Phase of the coming cycle: FRAME_LEN-1 in reset, then 0, 1, ... as the schedule."""
         return FRAME_LEN - 1 if not self.rst_n else (self.phase + 1) % FRAME_LEN
 
-    async def cycle(self, result=None, snoop=None, scrub_en=None, ptr=None, slot=None):
+    def upset_queue(self):
+        """Flip one random bit of one replica of the queue's valid and address register."""
+        handle = self.dut.u_queue_tmr.replica_q
+        total = len(handle.value)
+        width = total // 3
+        replica, bit = self.rng.randrange(3), self.rng.randrange(width)
+        handle.value = int(handle.value) ^ (1 << (replica * width + bit))
+        self.counts["upsets"] = self.counts.get("upsets", 0) + 1
+
+    async def cycle(self, result=None, snoop=None, scrub_en=None, ptr=None, slot=None,
+                    upset=False):
         """Drive one cycle's inputs just after the edge, then check the combinational outputs.
 
         result: Result or None; snoop: address or None; slot overrides the phase strobe.
+        upset: flip one queue replica bit just after the edge (TMR builds only).
         Returns (issued, dropped) from the model.
         """
         dut = self.dut
         await RisingEdge(dut.clk)
+        if upset:
+            # Flops have taken this edge's values only once the read-write phase is reached.
+            await ReadWrite()
+            self.upset_queue()
         self.phase = self.next_phase()
         if scrub_en is not None:
             self.scrub_en = int(scrub_en)
@@ -153,10 +167,10 @@ class Bench:
         self.counts["issued"] += issued is not None
         self.counts["dropped"] += dropped
         self.counts["enqueued"] += enqueue is not None and not dropped
-        self.check(slot_value, result, issued, dropped)
+        self.check(slot_value, result, issued, dropped, upset)
         return issued, dropped
 
-    def check(self, slot_value, result, issued, dropped):
+    def check(self, slot_value, result, issued, dropped, upset):
         dut = self.dut
         where = f"cycle {self.cycles} phase {self.phase} {result}"
         scrub_read = bool(slot_value >> PHASE_SCRUB & 1) and self.scrub_en
@@ -182,7 +196,8 @@ class Bench:
         self.counts["sweep_done"] += sweep_done
         observed = int(dut.scrub_rep_sweep_done_s.value)
         assert observed == sweep_done, f"{where}: sweep_done {observed} expected {sweep_done}"
-        assert int(dut.scrub_rep_tmr_err_q.value) == 0, f"{where}: tmr_err without an upset"
+        tmr_err = int(dut.scrub_rep_tmr_err_q.value)
+        assert tmr_err == int(upset), f"{where}: scrub_rep_tmr_err_q {tmr_err}, upset {upset}"
 
     def check_reset(self):
         dut = self.dut
@@ -409,13 +424,11 @@ async def pause_and_reset(dut):
         assert bench.counts["issued"] == issued_before
 
 
-@cocotb.test()
-async def random_mix(dut):
-    """Random results, snoops, scrub_en, pointer steps and resets on a fixed seed."""
-    bench = await start(dut, int(os.environ.get("NS_MIX_SEED", "5")))
+async def mix(bench, cycles, upset_rate=0.0):
+    """Random results, snoops, scrub_en, pointer steps and resets; optional queue upsets."""
     pool = [0, 1, 2, DEPTH - 2, DEPTH - 1] + [bench.rng.randrange(DEPTH) for _ in range(5)]
     out_of_range = DEPTH < (1 << ADDR_W)
-    for _ in range(30000):
+    for _ in range(cycles):
         phase = bench.next_phase()
         roll = bench.rng.random()
         addr = bench.rng.choice(pool)
@@ -442,7 +455,8 @@ async def random_mix(dut):
         ptr = None
         if phase == PHASE_WRITEBACK and bench.scrub_en:
             ptr = bench.rng.choice([(bench.ptr + 1) % DEPTH, bench.rng.choice(pool)])
-        await bench.cycle(result=result, snoop=snoop, scrub_en=scrub_en, ptr=ptr)
+        upset = bench.rng.random() < upset_rate
+        await bench.cycle(result=result, snoop=snoop, scrub_en=scrub_en, ptr=ptr, upset=upset)
         if bench.rng.random() < 0.002:
             await bench.assert_reset()
             await bench.cycle()
@@ -450,7 +464,24 @@ async def random_mix(dut):
             # No read issued after reset has reached stage S in its first cycles.
             for _ in range(4):
                 await bench.cycle()
-    dut._log.info("random mix: %d cycles, %s", bench.cycles, bench.counts)
+    bench.dut._log.info("random mix: %d cycles, %s", bench.cycles, bench.counts)
     counts = bench.counts
     assert counts["issued"] > 500 and counts["dropped"] > 50 and counts["killed"] > 50, counts
     assert counts["sweep_done"] > 50 and counts["scrub_reads"] > 3000, counts
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random results, snoops, scrub_en, pointer steps and resets on a fixed seed."""
+    bench = await start(dut, int(os.environ.get("NS_MIX_SEED", "5")))
+    await mix(bench, 30000)
+
+
+@cocotb.test()
+async def queue_upsets(dut):
+    """One-bit upsets in one replica of the queue's valid and address bits change no output;
+    scrub_rep_tmr_err_q is high in the upset cycle."""
+    assert TMR_CTRL == 1, "this test needs the triplicated build"
+    bench = await start(dut, 6)
+    await mix(bench, 20000, upset_rate=0.1)
+    assert bench.counts["upsets"] > 1500, bench.counts

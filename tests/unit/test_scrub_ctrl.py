@@ -3,13 +3,17 @@
 import sim
 
 
-def run_scrub_ctrl(data_w, depth, addr_w, tmr_ctrl, frame_len, tag, seed):
+COMMON_SCRUB_TESTS = ["fill_drain_overflow", "kills", "never_enter", "pause_and_reset", "random_mix"]
+
+
+def run_scrub_ctrl(data_w, depth, addr_w, tmr_ctrl, frame_len, tag, seed, testcase):
     sim.run(
         "ns_scrub_ctrl",
         "unit.tb_scrub_ctrl",
         parameters={"DATA_W": data_w, "DEPTH": depth, "ADDR_W": addr_w, "TMR_CTRL": tmr_ctrl},
         tag=tag,
         seed=seed,
+        testcase=testcase,
         extra_env={
             "NS_DATA_W": str(data_w),
             "NS_DEPTH": str(depth),
@@ -22,8 +26,9 @@ def run_scrub_ctrl(data_w, depth, addr_w, tmr_ctrl, frame_len, tag, seed):
 
 
 def test_scrub_ctrl_defaults():
-    run_scrub_ctrl(32, 4096, 12, 1, 4, "scrub_d32_t1", 201)
+    run_scrub_ctrl(32, 4096, 12, 1, 4, "scrub_d32_t1", 201,
+                   COMMON_SCRUB_TESTS + ["queue_upsets"])
 
 
 def test_scrub_ctrl_d16_depth3000_tmr0():
-    run_scrub_ctrl(16, 3000, 12, 0, 5, "scrub_d16_d3000_t0", 202)
+    run_scrub_ctrl(16, 3000, 12, 0, 5, "scrub_d16_d3000_t0", 202, COMMON_SCRUB_TESTS)
