@@ -160,6 +160,8 @@ class Bench:
         await RisingEdge(self.dut.clk)
         self.compare_on = True
         await self.reset(3)
+        await self.run(2)               # the cycle after release, then cycle 0
+        assert self.spec_cycle == 0
 
     async def reset(self, cycles):
         """Hold rst_n low for cycles cycles, then release it."""
@@ -314,6 +316,10 @@ class Bench:
     def pulses(self, name, since=0):
         """(bench cycle, outputs) of every cycle in which output name was high."""
         return [(cyc, got) for cyc, _, got in self.log if cyc >= since and got[name]]
+
+    def queue_has(self, addr):
+        """The model holds a pending write-back of addr."""
+        return any(entry[0] == addr for entry in self.model.queue.entries)
 
     def events(self, kind):
         return [event for event in self.model.events if event[0] == kind]

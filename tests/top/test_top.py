@@ -8,6 +8,8 @@ import sim
 DEFAULTS = {"DATA_W": 32, "DEPTH": 4096, "ADDR_W": 12, "FRAME_LEN": 4, "TMR_CTRL": 1}
 SMALL = {"DATA_W": 16, "DEPTH": 3000, "ADDR_W": 12, "FRAME_LEN": 5, "TMR_CTRL": 0}
 DROP_MESSAGE = "ns_top_chk: wr_req, wr_addr, wr_data or wr_inject changed before wr_gnt"
+HAZARDS = ["test_write_cancels_writeback", "test_double_error_then_overwrite",
+           "test_two_errors_one_frame", "test_queue_overflow"]
 
 
 def env(parameters):
@@ -15,16 +17,18 @@ def env(parameters):
 
 
 def test_top_default():
-    sim.run("nibble_scrub", "top.tb_top", parameters=DEFAULTS, tag="top_default",
-            extra_env=env(DEFAULTS),
+    sim.run("nibble_scrub", ["top.tb_top", "top.tb_top_hazard"], parameters=DEFAULTS,
+            tag="top_default", extra_env=env(DEFAULTS),
             testcase=["test_write_then_read", "test_random_traffic", "test_single_bit_upsets",
                       "test_double_bit_upsets", "test_upsets_mid_frame", "test_write_inject",
-                      "test_full_sweep", "test_reset_mid_frame"])
+                      "test_full_sweep", "test_reset_mid_frame"] + HAZARDS + [
+                      "test_reset_pending_writeback_with_upset"])
 
 
 def test_top_small():
-    sim.run("nibble_scrub", "top.tb_top", parameters=SMALL, tag="top_small",
-            extra_env=env(SMALL), testcase=["test_random_traffic", "test_out_of_range"],
+    sim.run("nibble_scrub", ["top.tb_top", "top.tb_top_hazard"], parameters=SMALL,
+            tag="top_small", extra_env=env(SMALL),
+            testcase=["test_random_traffic", "test_out_of_range"] + HAZARDS,
             # Verilator 5.052's expand pass needs over 13 GB on ns_mem_port at TMR_CTRL 0
             # under --public-flat-rw, which the cocotb runner always passes.
             build_args=["-fno-expand"])

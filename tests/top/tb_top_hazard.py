@@ -1,0 +1,232 @@
+"""Scrub and write-back hazard corner cases of nibble_scrub at the top level.
+
+Client writes landing between the read that found an error and its write-back, double errors
+in a word about to be overwritten, two corrections in one frame, queue overflow, and reset with
+a write-back pending plus an upset in one frame-counter replica.
+"""
+
+import cocotb
+
+from model import hsiao
+from model.top_model import PHASE_WRITEBACK, READ_LAT
+from top.tb_top_bench import Bench
+
+FRAME_TMR = "u_sched.u_frame_tmr.replica_q"
+
+
+def wb_pins(frame, frame_len, ahead=0):
+    """Spec cycle in which the write-back of a correction found in frame is on the pins, with
+    ahead older live entries in the queue."""
+    return (frame + 1 + ahead) * frame_len + PHASE_WRITEBACK + 1
+
+
+async def run_to(bench, spec):
+    """Run until the current cycle is spec."""
+    assert bench.spec_cycle < spec, f"cycle {spec} already passed"
+    await bench.run(spec - bench.spec_cycle)
+
+
+def writes_to(bench, addr, since):
+    """Spec cycles of every memory write to addr from bench cycle since on."""
+    return [cyc - bench.cycle0_bench for cyc, _, _ in bench.mem_writes(addr, since)]
+
+
+def report(bench, name, spec):
+    """Outputs of spec cycle spec, which must have name high."""
+    cycle = bench.spec_to_bench(spec)
+    for cyc, got in bench.pulses(name):
+        if cyc == cycle:
+            return got
+    raise AssertionError(f"no {name} in spec cycle {spec}")
+
+
+def corrupt(bench, addr, bits):
+    good = bench.sram.words[addr]
+    bench.sram.flip_now(addr, bits)
+    return good
+
+
+@cocotb.test()
+async def test_write_cancels_writeback(dut):
+    """A client write between the read that found a single-bit error and its write-back cancels
+    the write-back, whether the error was found by the scrub or by a client read, with the entry
+    still in the pipeline or already waiting in the queue; a write after the write-back does not."""
+    bench = Bench(dut, seed=101)
+    await bench.start()
+    fl = bench.frame_len
+    far = bench.depth - 200
+    for case in ("scrub", "scrub_queued", "read", "read_queued", "scrub_after", "read_after"):
+        frame = bench.spec_cycle // fl + 8
+        since = bench.bench_cycle
+        new_data = bench.rng.getrandbits(bench.data_w)
+        queued = case.endswith("queued")
+        after = case.endswith("after")
+        if case.startswith("scrub"):
+            target = frame % bench.depth
+            corrupt(bench, target, [bench.rng.randrange(bench.code_w)])
+            if queued:
+                # A client correction in the same frame goes into the queue first.
+                ahead = far + frame % 50
+                corrupt(bench, ahead, [3])
+                bench.rd.push(addr=ahead, at=frame * fl + 1)
+        else:
+            target = far + 60 + frame % 50
+            if queued:
+                # Two corrections of the frame before wait ahead of this one.
+                prev = frame - 1
+                corrupt(bench, prev % bench.depth, [7])
+                older = far + 120 + frame % 50
+                corrupt(bench, older, [bench.code_w - 1])
+                bench.rd.push(addr=older, at=prev * fl + 1)
+            corrupt(bench, target, [bench.rng.randrange(bench.code_w)])
+            bench.rd.push(addr=target, at=frame * fl + 1)
+        slip = 1 if queued or after else 0
+        write_slot = (frame + 1 + slip) * fl
+        bench.wr.push(addr=target, data=new_data, at=write_slot)
+        await run_to(bench, (frame + 4) * fl)
+        writes = writes_to(bench, target, since)
+        if after:
+            assert writes == [wb_pins(frame, fl), write_slot + 1], f"{case}: writes {writes}"
+        else:
+            assert writes == [write_slot + 1], f"{case}: writes {writes}, write-back not cancelled"
+        assert bench.sram.words[target] == hsiao.encode(new_data, bench.data_w), case
+        source = 1 if case.startswith("scrub") else 0
+        found = frame * fl + (2 if source else 1) + READ_LAT
+        got = report(bench, "corr_pulse", found)
+        assert got["corr_addr"] == target and got["err_from_scrub"] == source, case
+        if queued and case.startswith("scrub"):
+            assert writes_to(bench, ahead, since) == [wb_pins(frame, fl)], case
+    await bench.drain()
+    bench.finish("write cancels write-back")
+
+
+@cocotb.test()
+async def test_double_error_then_overwrite(dut):
+    """A double error in a word a client is about to overwrite: flagged by the scrub and by a
+    client read, never written back; the client's data lands and reads back clean."""
+    bench = Bench(dut, seed=111)
+    await bench.start()
+    fl = bench.frame_len
+    frame = bench.spec_cycle // fl + 10
+    target = frame % bench.depth
+    corrupt(bench, target, [1, bench.data_w + 2])
+    since = bench.bench_cycle
+    new_data = bench.rng.getrandbits(bench.data_w)
+    bench.rd.push(addr=target, at=frame * fl + 1)
+    bench.wr.push(addr=target, data=new_data, at=(frame + 1) * fl)
+    await run_to(bench, (frame + 3) * fl)
+    bench.rd.push(addr=target)
+    await bench.drain()
+    assert writes_to(bench, target, since) == [(frame + 1) * fl + 1]
+    client = report(bench, "uncorr_pulse", frame * fl + 1 + READ_LAT)
+    scrub = report(bench, "uncorr_pulse", frame * fl + 2 + READ_LAT)
+    assert (client["uncorr_addr"], client["err_from_scrub"]) == (target, 0)
+    assert (scrub["uncorr_addr"], scrub["err_from_scrub"]) == (target, 1)
+    last = bench.responses()[-1]
+    assert last[1:] == (new_data, 0, 0, 0)
+    bench.finish("double error then overwrite")
+
+
+@cocotb.test()
+async def test_two_errors_one_frame(dut):
+    """A client read and a scrub read both find errors in one frame: reports in consecutive
+    cycles with the right source, write-backs in consecutive write-back slots, client first."""
+    bench = Bench(dut, seed=121)
+    await bench.start()
+    fl = bench.frame_len
+    for client_bits in ([5], [2, 11]):
+        frame = bench.spec_cycle // fl + 6
+        scrubbed = frame % bench.depth
+        client_addr = bench.depth - 300 - frame % 100
+        since = bench.bench_cycle
+        good_scrub = corrupt(bench, scrubbed, [bench.data_w + 1])
+        corrupt(bench, client_addr, client_bits)
+        bench.rd.push(addr=client_addr, at=frame * fl + 1)
+        await run_to(bench, (frame + 4) * fl)
+        name = "corr_pulse" if len(client_bits) == 1 else "uncorr_pulse"
+        client = report(bench, name, frame * fl + 1 + READ_LAT)
+        assert client[name.replace("pulse", "addr")] == client_addr and not client["err_from_scrub"]
+        scrub = report(bench, "corr_pulse", frame * fl + 2 + READ_LAT)
+        assert scrub["corr_addr"] == scrubbed and scrub["err_from_scrub"]
+        if len(client_bits) == 1:
+            assert writes_to(bench, client_addr, since) == [wb_pins(frame, fl)]
+            assert writes_to(bench, scrubbed, since) == [wb_pins(frame, fl, ahead=1)]
+        else:
+            assert writes_to(bench, client_addr, since) == []
+            assert writes_to(bench, scrubbed, since) == [wb_pins(frame, fl)]
+        assert bench.sram.words[scrubbed] == good_scrub
+    await bench.drain()
+    bench.finish("two errors in one frame")
+
+
+@cocotb.test()
+async def test_queue_overflow(dut):
+    """Sustained single-bit upsets found by both readers every frame overflow the write-back
+    queue: wb_drop pulses, dropped words keep their error, the others are corrected."""
+    bench = Bench(dut, seed=131)
+    await bench.start()
+    fl = bench.frame_len
+    first = bench.spec_cycle // fl + 4
+    frames = 8
+    since = bench.bench_cycle
+    good = {}
+    for frame in range(first, first + frames):
+        scrubbed = frame % bench.depth
+        client_addr = bench.depth - 500 + frame % 200
+        good[scrubbed] = corrupt(bench, scrubbed, [frame % bench.code_w])
+        good[client_addr] = corrupt(bench, client_addr, [(frame * 3) % bench.code_w])
+        bench.rd.push(addr=client_addr, at=frame * fl + 1)
+    await run_to(bench, (first + frames + 2 * frames) * fl)
+    await bench.drain()
+    drops = bench.pulses("wb_drop", since)
+    assert drops, "no wb_drop although two corrections arrived every frame"
+    dropped = {event[2] for event in bench.events("drop")}
+    assert len(drops) == len(bench.events("drop"))
+    for addr, word in good.items():
+        if addr in dropped:
+            assert bench.sram.words[addr] != word, f"dropped word {addr:#x} was written back"
+        else:
+            assert bench.sram.words[addr] == word, f"word {addr:#x} not corrected"
+    dut._log.info("queue overflow: %d drops of %d corrections", len(drops), 2 * frames)
+    bench.finish("queue overflow")
+
+
+@cocotb.test()
+async def test_reset_pending_writeback_with_upset(dut):
+    """Reset in mid-frame with a write-back pending, plus upsets in one replica of the frame
+    counter before and after it, under traffic: the model's schedule and latencies hold, tmr_err
+    pulses once per upset, no stray memory write, and the next sweep corrects the word."""
+    bench = Bench(dut, seed=141)
+    if not bench.tmr:
+        raise AssertionError("this test needs TMR_CTRL = 1")
+    await bench.start()
+    fl = bench.frame_len
+    target = 30
+    frame = target
+    good = corrupt(bench, target, [bench.data_w - 1])
+    # A client correction in the same frame goes first, so the scrub's write-back waits.
+    ahead = bench.depth - 7
+    corrupt(bench, ahead, [4])
+    bench.rd.push(addr=ahead, at=frame * fl + 1)
+    await run_to(bench, frame * fl + 2)
+    traffic = lambda rng: rng.randrange(bench.depth // 2, bench.depth - 8)  # noqa: E731
+    bench.wr.random_traffic(traffic, gap_max=3)
+    bench.rd.random_traffic(traffic, gap_max=3)
+    await run_to(bench, frame * fl + 6)
+    bench.upset_at(bench.bench_cycle + 1, FRAME_TMR, 1, 2)
+    await bench.run(1)
+    assert bench.queue_has(target), "the scrub correction is not pending"
+    await bench.run(1)
+    reset_start = bench.bench_cycle + 1
+    await bench.reset(2)
+    await bench.run(2)
+    bench.upset_at(bench.bench_cycle + 1, FRAME_TMR, 2, 0)
+    bench.upset_at(bench.bench_cycle + 6, FRAME_TMR, 0, 3)
+    assert writes_to(bench, target, reset_start) == []
+    await run_to(bench, (target + 3) * fl)
+    assert writes_to(bench, target, reset_start) == [wb_pins(target, fl)]
+    assert bench.sram.words[target] == good
+    await bench.drain()
+    tmr_pulses = bench.pulses("tmr_err", reset_start - 8)
+    assert len(tmr_pulses) == 3, f"tmr_err pulses {[cyc for cyc, _ in tmr_pulses]}"
+    bench.finish("reset with pending write-back and frame-counter upset")
