@@ -230,3 +230,41 @@ async def test_reset_pending_writeback_with_upset(dut):
     tmr_pulses = bench.pulses("tmr_err", reset_start - 8)
     assert len(tmr_pulses) == 3, f"tmr_err pulses {[cyc for cyc, _ in tmr_pulses]}"
     bench.finish("reset with pending write-back and frame-counter upset")
+
+
+TMR_REGISTERS = (
+    "u_sched.u_frame_tmr", "u_sched.u_sweep_tmr", "u_mem_port.u_cmd_tmr",
+    "u_mem_port.u_token_tmr", "u_ecc_pipe.u_token_d_tmr", "u_ecc_pipe.u_token_c_tmr",
+    "u_ecc_pipe.u_token_s_tmr", "u_wr_port.u_snoop_tmr", "u_scrub_ctrl.u_queue_tmr",
+)
+
+
+@cocotb.test()
+async def test_tmr_upsets_under_traffic(dut):
+    """One-bit upsets in one replica of every triplicated register, at random cycles, during
+    random traffic with memory upsets: every port follows the model, tmr_err pulses once each."""
+    bench = Bench(dut, seed=151)
+    if not bench.tmr:
+        raise AssertionError("this test needs TMR_CTRL = 1")
+    await bench.start()
+    pool = list(range(0, 40))
+    pick = lambda rng: rng.choice(pool)  # noqa: E731
+    bench.wr.random_traffic(pick, gap_max=3)
+    bench.rd.random_traffic(pick, gap_max=2)
+    rng = bench.rng
+    cycles = 3000
+    start = bench.bench_cycle
+    upsets = 0
+    for offset in range(10, cycles, 9):
+        path = rng.choice(TMR_REGISTERS) + ".replica_q"
+        width = len(bench.handle(path)) // 3
+        bench.upset_at(start + offset + rng.randrange(3), path, rng.randrange(3),
+                       rng.randrange(width))
+        upsets += 1
+    for offset in range(4, cycles, 11):
+        bench.sram.flip_at(start + offset, rng.choice(pool), [rng.randrange(bench.code_w)])
+    await bench.run(cycles + 10)
+    await bench.drain()
+    pulses = bench.pulses("tmr_err", start)
+    assert len(pulses) == upsets, f"{len(pulses)} tmr_err pulses for {upsets} upsets"
+    bench.finish("TMR upsets under traffic")

@@ -22,7 +22,7 @@ def test_top_default():
             testcase=["test_write_then_read", "test_random_traffic", "test_single_bit_upsets",
                       "test_double_bit_upsets", "test_upsets_mid_frame", "test_write_inject",
                       "test_full_sweep", "test_reset_mid_frame"] + HAZARDS + [
-                      "test_reset_pending_writeback_with_upset"])
+                      "test_reset_pending_writeback_with_upset", "test_tmr_upsets_under_traffic"])
 
 
 def test_top_small():
