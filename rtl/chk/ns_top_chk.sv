@@ -83,10 +83,13 @@ module ns_top_chk
     end
   end
 
+  // Every property ignores time 0: with random initial values the simulator
+  // can see a clock edge there before any reset has reached the flops.
+
   // Client protocol: a raised request holds, with its address and data,
   // until it is granted. A drop is a client bug that must be flagged.
   a_wr_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req && !wr_gnt |=> wr_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_req && !wr_gnt |=> wr_req && $stable(
       wr_addr
   ) && $stable(
       wr_data
@@ -96,7 +99,7 @@ module ns_top_chk
   else $error("ns_top_chk: wr_req, wr_addr, wr_data or wr_inject changed before wr_gnt");
 
   a_rd_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req && !rd_gnt |=> rd_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rd_req && !rd_gnt |=> rd_req && $stable(
       rd_addr
   ))
   else $error("ns_top_chk: rd_req or rd_addr changed before rd_gnt");
@@ -104,76 +107,76 @@ module ns_top_chk
   // Grants: only in their own slot, only with a request, and at the first
   // slot of their kind.
   a_wr_gnt_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_gnt |-> wr_req && wr_slot)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_gnt |-> wr_req && wr_slot)
   else $error("ns_top_chk: wr_gnt outside the write slot or without wr_req");
 
   a_rd_gnt_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt |-> rd_req && rd_slot)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rd_gnt |-> rd_req && rd_slot)
   else $error("ns_top_chk: rd_gnt outside the read slot or without rd_req");
 
   a_wr_gnt_given :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req && wr_slot |-> wr_gnt)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_req && wr_slot |-> wr_gnt)
   else $error("ns_top_chk: wr_req not granted in the write slot");
 
   a_rd_gnt_given :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req && rd_slot |-> rd_gnt)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rd_req && rd_slot |-> rd_gnt)
   else $error("ns_top_chk: rd_req not granted in the read slot");
 
   // Fixed latency: rd_valid exactly READ_LAT cycles after every rd_gnt, and
   // at no other time.
   a_rd_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == rd_gnt_hist_q[READ_LAT-1])
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rd_valid == rd_gnt_hist_q[READ_LAT-1])
   else $error("ns_top_chk: rd_valid not exactly READ_LAT cycles after rd_gnt");
 
   a_wr_addr_err_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_addr_err == wr_oor_gnt_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_addr_err == wr_oor_gnt_q)
   else $error("ns_top_chk: wr_addr_err not exactly one cycle after an out-of-range wr_gnt");
 
   // Memory pins.
   a_mem_we_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_we |-> mem_en && we_slot_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_we |-> mem_en && we_slot_q)
   else $error("ns_top_chk: mem_we outside the cycle after a write or write-back slot");
 
   a_mem_idle_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) idle_slot_q |-> !mem_en)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) idle_slot_q |-> !mem_en)
   else $error("ns_top_chk: mem_en in the cycle after an idle slot");
 
   a_mem_no_oor_access :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_oor_gnt_q || rd_oor_gnt_q |-> !mem_en)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_oor_gnt_q || rd_oor_gnt_q |-> !mem_en)
   else $error("ns_top_chk: memory accessed for an out-of-range grant");
 
   a_mem_addr_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_en |-> ({1'b0, mem_addr} < (ADDR_W + 1)'(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_en |-> ({1'b0, mem_addr} < (ADDR_W + 1)'(
       DEPTH)))
   else $error("ns_top_chk: memory accessed at an address at or above DEPTH");
 
   a_mem_client_write :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_access_q |-> mem_en && mem_we)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_access_q |-> mem_en && mem_we)
   else $error("ns_top_chk: granted in-range write did not reach the memory pins");
 
   a_mem_client_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_access_q |-> mem_en && !mem_we)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rd_access_q |-> mem_en && !mem_we)
   else $error("ns_top_chk: granted in-range read did not reach the memory pins");
 
   // Read response flags.
   a_rd_flags_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(
       {rd_corrected, rd_uncorrectable, rd_addr_err}
   ))
   else $error("ns_top_chk: more than one of rd_corrected, rd_uncorrectable, rd_addr_err");
 
   a_rd_flags_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       rd_corrected || rd_uncorrectable || rd_addr_err |-> rd_valid)
   else $error("ns_top_chk: a read response flag without rd_valid");
 
   // Reset: no memory access and no grant while rst_n is low.
   a_reset_mem_quiet :
-  assert property (@(posedge clk) !rst_n |-> !mem_en && !mem_we)
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !mem_en && !mem_we)
   else $error("ns_top_chk: mem_en or mem_we high during reset");
 
   a_reset_no_grant :
-  assert property (@(posedge clk) !rst_n |-> !wr_gnt && !rd_gnt)
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !wr_gnt && !rd_gnt)
   else $error("ns_top_chk: a grant during reset");
 
 endmodule
