@@ -28,10 +28,7 @@ def test_top_default():
 def test_top_small():
     sim.run("nibble_scrub", ["top.tb_top", "top.tb_top_hazard"], parameters=SMALL,
             tag="top_small", extra_env=env(SMALL),
-            testcase=["test_random_traffic", "test_out_of_range"] + HAZARDS,
-            # Verilator 5.052's expand pass needs over 13 GB on ns_mem_port at TMR_CTRL 0
-            # under --public-flat-rw, which the cocotb runner always passes.
-            build_args=["-fno-expand"])
+            testcase=["test_random_traffic", "test_out_of_range"] + HAZARDS)
 
 
 def test_top_dropped_request():
