@@ -39,67 +39,82 @@ module ns_sched_chk
 
   logic              scrub_step_g;
   logic [ADDR_W-1:0] ptr_next_g;
+  logic [ADDR_W-1:0] ptr_next_q;
+  logic [ADDR_W-1:0] ptr_prev_q;
 
   always_comb begin
     scrub_step_g = sched_all_slot_g.scrub && scrub_en;
     ptr_next_g   = (sched_scrub_ptr_g == LAST_ADDR) ? '0 : sched_scrub_ptr_g + ADDR_W'(1);
   end
 
+  // The pointer one cycle later: ptr_next_q after a scrub step, else ptr_prev_q.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptr_next_q <= '0;
+      ptr_prev_q <= '0;
+    end else begin
+      ptr_next_q <= ptr_next_g;
+      ptr_prev_q <= sched_scrub_ptr_g;
+    end
+  end
+
+  // Every property is off during reset and at time 0, where the simulator may
+  // see a clock edge before any reset has reached the random initial state.
   a_slot_onehot0 :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_all_slot_g))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(sched_all_slot_g))
   else $error("ns_sched_chk: more than one slot strobe in a cycle");
 
   a_write_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sched_all_slot_g.write == (phase_ref_q == PHASE_WRITE))
   else $error("ns_sched_chk: write strobe out of its phase");
 
   a_read_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sched_all_slot_g.read == (phase_ref_q == PHASE_READ))
   else $error("ns_sched_chk: read strobe out of its phase");
 
   a_scrub_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sched_all_slot_g.scrub == (phase_ref_q == PHASE_SCRUB))
   else $error("ns_sched_chk: scrub strobe out of its phase");
 
   a_writeback_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sched_all_slot_g.writeback == (phase_ref_q == PHASE_WRITEBACK))
   else $error("ns_sched_chk: write-back strobe out of its phase");
 
   a_idle_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       phase_ref_q >= PHASE_IDLE_FIRST |-> sched_all_slot_g == '0)
   else $error("ns_sched_chk: slot strobe in an idle phase");
 
   // Frame-relative form, independent of the reference counter.
   a_write_period :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       sched_all_slot_g.write |=> !sched_all_slot_g.write [* FRAME_LEN - 1] ##1 sched_all_slot_g.write)
   else $error("ns_sched_chk: write strobe not once per frame");
 
   a_ptr_step :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_step_g |=> sched_scrub_ptr_g == $past(
-      ptr_next_g
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      scrub_step_g |=> sched_scrub_ptr_g == ptr_next_q)
   else $error("ns_sched_chk: sweep pointer did not step by one or wrap to 0");
 
   a_ptr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !scrub_step_g |=> $stable(sched_scrub_ptr_g))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !scrub_step_g |=> sched_scrub_ptr_g == ptr_prev_q)
   else $error("ns_sched_chk: sweep pointer moved outside a scrub slot with scrub_en");
 
   // With DEPTH = 2**ADDR_W every pointer value is in range.
   if (longint'(DEPTH) < (longint'(1) << ADDR_W)) begin : gen_ptr_range
     a_ptr_range :
-    assert property (@(posedge clk) disable iff (!rst_n) sched_scrub_ptr_g <= LAST_ADDR)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) sched_scrub_ptr_g <= LAST_ADDR)
     else $error("ns_sched_chk: sweep pointer at or above DEPTH");
   end
 
   if (TMR_CTRL == 0) begin : gen_single
     a_no_tmr_err :
-    assert property (@(posedge clk) disable iff (!rst_n) !sched_rep_tmr_err_g)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !sched_rep_tmr_err_g)
     else $error("ns_sched_chk: replica mismatch reported without replicas");
   end
 
