@@ -659,9 +659,10 @@ unit                  instances
 The memory port selects exactly one source per slot by the strobe: the
 write command in the write slot, the client read command and token in the
 read slot, the scrub read command and token in the scrub slot, the
-write-back command in the write-back slot, nothing otherwise. Its ``mem_en``
-and ``mem_we`` flops load every cycle; address and write data load only
-with an enabled command.
+write-back command in the write-back slot, nothing otherwise. Its ``mem_en``,
+``mem_we``, address and stage-M token flops load every cycle (all zero in a
+cycle with nothing to issue); the write data loads only with an enabled
+write.
 
 Assertions
 ==========

@@ -57,12 +57,15 @@ module ns_mem_port
   logic                    sel_we_g;
   logic      [NUM_REP-1:0] cmd_en_rep;
   cmd_ctrl_t [NUM_REP-1:0] cmd_d_rep;
+  /* verilator lint_off UNUSEDSIGNAL */  // one next state serves all replicas, so only voter 0 is read
   cmd_ctrl_t [NUM_REP-1:0] cmd_q_rep;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    cmd_mismatch;
   logic      [NUM_REP-1:0] token_en_rep;
   token_t    [NUM_REP-1:0] token_d_rep;
+  /* verilator lint_off UNUSEDSIGNAL */  // as above
   token_t    [NUM_REP-1:0] token_q_rep;
-  token_t    [NUM_REP-1:0] token_hold_rep;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    token_mismatch;
 
   // Only the slot strobe selects: a source's command is never looked at
@@ -85,14 +88,13 @@ module ns_mem_port
     sel_we_g = sel_cmd_g.en & sel_cmd_g.we;
   end
 
-  // Enables load every cycle; the address holds unless a command is issued,
-  // which keeps the SRAM address pins quiet in idle cycles.
+  // The whole command loads every cycle: in a cycle with nothing to issue
+  // the selection is all zero, so mem_en and mem_we fall and the address
+  // returns to zero.
   always_comb begin
     for (int i = 0; i < int'(NUM_REP); i++) begin
-      cmd_en_rep[i]     = 1'b1;
-      cmd_d_rep[i].en   = sel_en_g;
-      cmd_d_rep[i].we   = sel_we_g;
-      cmd_d_rep[i].addr = sel_en_g ? sel_cmd_g.addr : cmd_q_rep[i].addr;
+      cmd_en_rep[i] = 1'b1;
+      cmd_d_rep[i]  = '{en: sel_en_g, we: sel_we_g, addr: sel_cmd_g.addr};
     end
   end
 
@@ -117,14 +119,10 @@ module ns_mem_port
     end
   end
 
-  // The valid bit loads every cycle, the other fields only with a read.
+  // The token loads every cycle too; outside a read slot it is all zero.
   always_comb begin
-    for (int i = 0; i < int'(NUM_REP); i++) begin
-      token_hold_rep[i]       = token_q_rep[i];
-      token_hold_rep[i].valid = 1'b0;
-      token_en_rep[i]         = 1'b1;
-      token_d_rep[i]          = sel_token_g.valid ? sel_token_g : token_hold_rep[i];
-    end
+    token_en_rep = '1;
+    token_d_rep  = {NUM_REP{sel_token_g}};
   end
 
   ns_tmr_reg #(

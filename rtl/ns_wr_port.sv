@@ -90,9 +90,10 @@ module ns_wr_port
   // between writes so that it toggles only when used.
   always_comb begin
     for (int i = 0; i < int'(NUM_REP); i++) begin
-      snoop_en_rep[i]      = 1'b1;
-      snoop_d_rep[i].valid = wr_write_g;
-      snoop_d_rep[i].addr  = wr_write_g ? wr_addr : snoop_q_rep[i].addr;
+      snoop_en_rep[i] = 1'b1;
+      // A whole-struct assignment: Verilator 5.052 runs out of memory on
+      // field-by-field writes into a one-replica array.
+      snoop_d_rep[i]  = '{valid: wr_write_g, addr: wr_write_g ? wr_addr : snoop_q_rep[i].addr};
     end
   end
 
