@@ -14,7 +14,7 @@ module ns_scrub_chk
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    /* verilator lint_off UNUSEDSIGNAL */  // only the scrub and write-back strobes concern this unit
+    /* verilator lint_off UNUSEDSIGNAL */  // the read strobe plays no part here
     input slot_t sched_all_slot_g,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [ADDR_W-1:0] sched_scrub_ptr_g,
@@ -185,22 +185,36 @@ module ns_scrub_chk
     end
   end
 
+  // A frame begins with its write slot; at most one scrub read may issue
+  // between two frame starts, whatever FRAME_LEN is.
+  logic new_frame_since_scrub_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_frame_since_scrub_q <= 1'b1;
+    end else if (scrub_memp_rdcmd_g.en) begin
+      new_frame_since_scrub_q <= 1'b0;
+    end else if (sched_all_slot_g.write) begin
+      new_frame_since_scrub_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Scrub reads
   // ---------------------------------------------------------------------------
   a_scrub_read_when_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_memp_rdcmd_g.en == (sched_all_slot_g.scrub && scrub_en))
   else $error("scrub read must issue exactly in a scrub slot with scrub_en high");
 
   a_scrub_read_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_memp_rdcmd_g.en |-> !scrub_memp_rdcmd_g.we &&
       (scrub_memp_rdcmd_g.addr == sched_scrub_ptr_g))
   else $error("scrub read must be a read of the sweep pointer");
 
   a_scrub_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       (scrub_memp_token_g.valid == scrub_memp_rdcmd_g.en) &&
       (!scrub_memp_token_g.valid || (scrub_memp_token_g.src_scrub &&
       !scrub_memp_token_g.addr_err && scrub_memp_token_g.wb_ok &&
@@ -208,12 +222,17 @@ module ns_scrub_chk
   else $error("scrub token must be valid with the read, from scrub, in range, wb_ok, its address");
 
   a_scrub_read_once_per_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      scrub_memp_rdcmd_g.en |-> new_frame_since_scrub_q)
+  else $error("second scrub read in one frame");
+
+  a_scrub_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_memp_rdcmd_g.en |=> (!scrub_memp_rdcmd_g.en) [* (MIN_FRAME_LEN - 1)])
-  else $error("more than one scrub read in a frame");
+  else $error("scrub reads closer than the shortest frame");
 
   a_sweep_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_rep_sweep_done_s == (pipe_all_result_s.token.valid &&
       pipe_all_result_s.token.src_scrub && (pipe_all_result_s.token.addr == LAST_ADDR)))
   else $error("sweep_done must mark exactly the scrub result of the last address");
@@ -222,32 +241,32 @@ module ns_scrub_chk
   // Write-backs
   // ---------------------------------------------------------------------------
   a_wb_only_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_memp_wbcmd_g.en |-> sched_all_slot_g.writeback && scrub_memp_wbcmd_g.we)
   else $error("write-back must be a write and only in a write-back slot");
 
   a_wb_from_oldest_live_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_memp_wbcmd_g.en |-> chk_any_live && (scrub_memp_wbcmd_g.addr == chk_oldest_addr) &&
       (scrub_memp_wbcmd_g.wdata == chk_oldest_codeword))
   else $error("write-back must come from the oldest entry that survived the kill");
 
   a_wb_every_slot_with_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_issue |-> scrub_memp_wbcmd_g.en)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) chk_issue |-> scrub_memp_wbcmd_g.en)
   else $error("write-back slot left idle with a live queue entry");
 
   a_wb_zero_syndrome :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_memp_wbcmd_g.en |-> (syndrome_of(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) scrub_memp_wbcmd_g.en |-> (syndrome_of(
       scrub_memp_wbcmd_g.wdata
   ) == '0))
   else $error("write-back codeword has a nonzero syndrome");
 
   a_wb_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_memp_wbcmd_g.en |-> wb_addr_in_range)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) scrub_memp_wbcmd_g.en |-> wb_addr_in_range)
   else $error("write-back to an address at or above DEPTH");
 
   a_wb_not_overtaken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_memp_wbcmd_g.en |-> !wb_overtaken_now && wb_has_clean_pending)
   else $error("write-back of an address a client wrote after the read that found the error");
 
@@ -255,11 +274,11 @@ module ns_scrub_chk
   // Queue order, enqueue and drop
   // ---------------------------------------------------------------------------
   a_queue_live_at_front :
-  assert property (@(posedge clk) disable iff (!rst_n) (chk_valid & (chk_valid + 1'b1)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (chk_valid & (chk_valid + 1'b1)) == '0)
   else $error("write-back queue has a hole in front of a live entry");
 
   a_queue_next_state :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (chk_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) 1'b1 |=> (chk_valid == $past(
       chk_next_valid
   )) && (chk_addr_masked == $past(
       chk_next_addr
@@ -269,17 +288,19 @@ module ns_scrub_chk
   else $error("write-back queue did not kill, issue and enqueue in that order");
 
   a_drop_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       scrub_rep_wb_drop_s |-> chk_enq_req && chk_full)
   else $error("wb_drop without a correction finding the queue full");
 
   a_no_silent_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       chk_enq_req && chk_full |-> scrub_rep_wb_drop_s)
   else $error("correction lost on a full queue without wb_drop");
 
   a_queue_empty_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> (chk_valid == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !$past(
+      rst_n
+  ) |-> (chk_valid == '0))
   else $error("write-back queue not empty after reset");
 
 endmodule
