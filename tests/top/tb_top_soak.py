@@ -131,12 +131,16 @@ async def soak(dut, seed, gap_max):
     bench.rd.random_traffic(pick, gap_max=gap_max)
     rng = random.Random(seed * 10 + 1)
 
-    # One upset per word, at distinct words, during the first sweep; flips land at the start of
-    # their cycle, before that cycle's access.
-    num_upsets = max(64, depth // 8)
+    # One upset per word, at distinct words, at random cycles over both sweeps, but early enough
+    # that the next scrub of the word and its write-back fall inside the run; flips land at the
+    # start of their cycle, before that cycle's access.
+    end = 2 * period + 16 * fl
+    num_upsets = max(64, depth // 6)
     upsets = []
     for addr in rng.sample(range(depth), num_upsets):
-        spec = rng.randrange(8, period)
+        spec = rng.randrange(8, 2 * period)
+        while latest_writeback_pins(bench, next_scrub_pins(bench, addr, spec)) > end - 8 * fl:
+            spec = rng.randrange(8, 2 * period)
         bits = rng.sample(range(code_w), 2 if rng.random() < 0.2 else 1)
         bench.sram.flip_at(bench.spec_to_bench(spec), addr, bits)
         upsets.append({"addr": addr, "spec": spec, "bits": sorted(bits)})
@@ -145,7 +149,6 @@ async def soak(dut, seed, gap_max):
     assert any(u["bits"][0] >= bench.data_w for u in singles), "no check-bit upset drawn"
     assert any(u["bits"][0] < bench.data_w for u in singles), "no data-bit upset drawn"
 
-    end = 2 * period + 16 * fl
     await bench.run(end - bench.spec_cycle)
     await bench.drain()
     last_spec = bench.spec_cycle
@@ -230,6 +233,7 @@ async def soak(dut, seed, gap_max):
                   ", ".join(f"{name} {value}" for name, value in counts.items()))
     assert counts["corrected"] > 0 and counts["uncorrectable reported"] > 0
     assert counts["by scrub"] > 0 and counts["by client read"] > 0 and counts["overwritten"] > 0
+    assert any(u["spec"] >= period for u in upsets), "no upset in the second sweep"
     bench.finish(f"soak seed {seed}")
 
 
