@@ -1,5 +1,6 @@
 // Bound checker for ns_ecc_pipe: fixed three-cycle token transit from stage M
 // to the result, order kept, one-hot status, and wb_ok only ever cleared.
+// Simulation only: its reset-seen flag is the one initialised variable here.
 module ns_pipe_chk
   import ns_pkg::*;
 #(
@@ -56,7 +57,7 @@ module ns_pipe_chk
   logic result_empty;
   logic status_is_one_hot;
 
-  always @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end
