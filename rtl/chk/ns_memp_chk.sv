@@ -1,34 +1,81 @@
 // Bound checker for the memory port: at most one source asks for a memory
-// access in any cycle, and each source only in its own slot.
+// access in any cycle, each source only in its own slot, and the pins and the
+// stage-M token carry exactly what was asked one cycle earlier.
 module ns_memp_chk
   import ns_pkg::*;
 #(
     parameter int unsigned DATA_W = 32,
     parameter int unsigned ADDR_W = 12
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input slot_t                               sched_all_slot_g,
-    /* verilator lint_off UNUSEDSIGNAL */  // only enables and write enables matter here
-    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t wrp_memp_cmd_g,
-    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t rdp_memp_cmd_g,
-    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t scrub_memp_rdcmd_g,
-    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t scrub_memp_wbcmd_g,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                mem_en,
-    input logic                                mem_we
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input slot_t                                                        sched_all_slot_g,
+    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t                          wrp_memp_cmd_g,
+    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t                          rdp_memp_cmd_g,
+    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t                          scrub_memp_rdcmd_g,
+    input ns_types#(DATA_W, ADDR_W)::mem_cmd_t                          scrub_memp_wbcmd_g,
+    input ns_types#(DATA_W, ADDR_W)::token_t                            rdp_memp_token_g,
+    input ns_types#(DATA_W, ADDR_W)::token_t                            scrub_memp_token_g,
+    input logic                                                         mem_en,
+    input logic                                                         mem_we,
+    input logic                                [            ADDR_W-1:0] mem_addr,
+    input logic                                [code_width(DATA_W)-1:0] mem_wdata,
+    input ns_types#(DATA_W, ADDR_W)::token_t                            memp_pipe_token_m
 );
+
+  typedef ns_types#(DATA_W, ADDR_W)::mem_cmd_t mem_cmd_t;
+  typedef ns_types#(DATA_W, ADDR_W)::token_t token_t;
 
   logic wr_ask_g;
   logic rd_ask_g;
   logic scrub_ask_g;
   logic wb_ask_g;
 
+  mem_cmd_t asked_g;
+  mem_cmd_t asked_m;
+  token_t token_asked_g;
+  token_t token_asked_m;
+
   always_comb begin
     wr_ask_g    = wrp_memp_cmd_g.en;
     rd_ask_g    = rdp_memp_cmd_g.en;
     scrub_ask_g = scrub_memp_rdcmd_g.en;
     wb_ask_g    = scrub_memp_wbcmd_g.en;
+  end
+
+  // What the sources asked for, worked out from their own enables and token
+  // valid bits rather than from the slot strobe the design selects with.
+  always_comb begin
+    asked_g = '0;
+    if (wr_ask_g) begin
+      asked_g = wrp_memp_cmd_g;
+    end
+    if (rd_ask_g) begin
+      asked_g = rdp_memp_cmd_g;
+    end
+    if (scrub_ask_g) begin
+      asked_g = scrub_memp_rdcmd_g;
+    end
+    if (wb_ask_g) begin
+      asked_g = scrub_memp_wbcmd_g;
+    end
+    token_asked_g = '0;
+    if (rdp_memp_token_g.valid) begin
+      token_asked_g = rdp_memp_token_g;
+    end
+    if (scrub_memp_token_g.valid) begin
+      token_asked_g = scrub_memp_token_g;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_m       <= '0;
+      token_asked_m <= '0;
+    end else begin
+      asked_m       <= asked_g;
+      token_asked_m <= token_asked_g;
+    end
   end
 
   // Every property ignores time 0: with random initial values the simulator
@@ -70,6 +117,30 @@ module ns_memp_chk
   a_writeback_is_write :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wb_ask_g |-> scrub_memp_wbcmd_g.we)
   else $error("ns_memp_chk: write-back command without write enable");
+
+  a_pins_en :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_en == asked_m.en)
+  else $error("ns_memp_chk: mem_en differs from the command asked for in the cycle before");
+
+  a_pins_we :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      mem_we == (asked_m.en && asked_m.we))
+  else $error("ns_memp_chk: mem_we differs from the command asked for in the cycle before");
+
+  a_pins_addr :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !mem_en || (mem_addr == asked_m.addr))
+  else $error("ns_memp_chk: mem_addr differs from the address asked for in the cycle before");
+
+  a_pins_wdata :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !mem_we || (mem_wdata == asked_m.wdata))
+  else $error("ns_memp_chk: mem_wdata differs from the codeword asked for in the cycle before");
+
+  a_token_m :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !(memp_pipe_token_m.valid || token_asked_m.valid) || (memp_pipe_token_m == token_asked_m))
+  else $error("ns_memp_chk: stage-M token differs from the token issued in the cycle before");
 
   a_we_with_en :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_we |-> mem_en)
