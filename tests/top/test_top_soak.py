@@ -26,7 +26,4 @@ def test_hazard_scrub_pause_default():
 
 def test_hazard_scrub_pause_small():
     sim.run("nibble_scrub", MODULE, parameters=SMALL, tag="soak_small", extra_env=env(SMALL),
-            testcase=["test_soak", "test_hazard_every_write_slot", "test_scrub_pause"],
-            # Verilator 5.052's expand pass blows up on ns_mem_port at TMR_CTRL 0 under
-            # --public-flat-rw, which the cocotb runner always passes.
-            build_args=["-fno-expand"])
+            testcase=["test_soak", "test_hazard_every_write_slot", "test_scrub_pause"])
