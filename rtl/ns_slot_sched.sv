@@ -45,13 +45,14 @@ module ns_slot_sched
   logic                              sweep_mismatch;
 
   // Every replica computes its next state from its own voter, so one upset
-  // anywhere in a counter's logic is outvoted in the next cycle.
+  // anywhere in a counter's logic is outvoted in the next cycle. A pointer
+  // at or above DEPTH-1 (only upsets can put it above) wraps to 0.
   always_comb begin
     for (int i = 0; i < int'(NUM_REP); i++) begin
       frame_en_rep[i]   = 1'b1;
       frame_next_rep[i] = {frame_voted_rep[i][FRAME_LEN-2:0], frame_voted_rep[i][FRAME_LEN-1]};
       sweep_en_rep[i]   = frame_voted_rep[i][PHASE_SCRUB] && scrub_en;
-      if (sweep_voted_rep[i] == LAST_ADDR) begin
+      if (sweep_voted_rep[i] >= LAST_ADDR) begin
         sweep_next_rep[i] = '0;
       end else begin
         sweep_next_rep[i] = sweep_voted_rep[i] + ADDR_W'(1);
