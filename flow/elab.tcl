@@ -78,12 +78,35 @@ foreach path $instances {
   set dump [query dump w:$pattern.replica_q]
   if {![regexp {wire (width (\d+) )?\\} $dump -> - width]} { error "elab: $path.replica_q not found" }
   if {$width eq ""} { set width 1 }
-  set flops [count "w:$pattern.replica_q %ci1 t:\$_*DFF* %i"]
+  if {$width % $num_rep != 0} { error "elab: $path.replica_q is not $num_rep replicas wide" }
+  set rep_width [expr {$width / $num_rep}]
+  # Which bits of replica_q a flop still drives. A bit that synthesis found
+  # constant is gone from every replica; a merge would leave it in fewer.
+  set cells [query dump w:$pattern.replica_q %ci1 t:\$_*DFF* %i]
+  set escaped [string map {. \\. [ \\[ ] \\]} $path]
+  set driven [dict create]
+  foreach {- bit} [regexp -all -inline "connect \\\\Q \\\\$escaped\\.replica_q \\\[(\\d+)\\\]" $cells] {
+    dict incr driven [expr {$bit % $rep_width}]
+  }
+  if {$width == 1 && [regexp "connect \\\\Q \\\\$escaped\\.replica_q\n" $cells]} { dict incr driven 0 }
+  set kept 0
+  set constant 0
+  set split {}
+  for {set bit 0} {$bit < $rep_width} {incr bit} {
+    set copies [expr {[dict exists $driven $bit] ? [dict get $driven $bit] : 0}]
+    if {$copies == $num_rep} {
+      incr kept
+    } elseif {$copies == 0} {
+      incr constant
+    } else {
+      lappend split $bit
+    }
+  }
   set voters [count "c:$pattern.gen_tmr.gen_voter*.u_voter t:ns_majority* %i"]
-  set line "elab: $path: $flops replica flops of $width bits ($num_rep x [expr {$width / $num_rep}]), $voters voters"
+  set line "elab: $path: $rep_width bits x $num_rep replicas: $kept in every replica, $constant constant and removed from all, [llength $split] in fewer; $voters voters"
   report $line
-  if {$width % $num_rep != 0 || $flops != $width || $voters != ($num_rep == 3 ? 3 : 0)} {
-    error "elab: $path lost replicas or voters in synthesis"
+  if {[llength $split] > 0 || $kept == 0 || $voters != ($num_rep == 3 ? 3 : 0)} {
+    error "elab: $path lost replicas or voters in synthesis (bits with fewer than $num_rep replicas: $split)"
   }
 }
 report "elab: $top clean, [llength $instances] TMR registers intact"
