@@ -31,9 +31,13 @@ lint-verilator:
 	  verilator --lint-only -Wall -f rtl/rtl.f $$tb --top-module $$(basename $$tb .sv) || exit 1; \
 	done
 
+# Warnings are errors; a never-assigned variable, which Yosys would read as
+# undriven x without complaint, is one of them.
+SLANG_LINT_FLAGS := $(SLANG_FLAGS) -Wunassigned-variable -Werror
+
 lint-slang:
-	slang $(SLANG_FLAGS) -f rtl/rtl.f -f rtl/chk.f --top $(TOP)
-	slang $(SLANG_FLAGS) -f rtl/rtl.f -f rtl/chk.f --top $(TOP) $(addprefix -G,$(ALT_PARAMS))
+	slang $(SLANG_LINT_FLAGS) -f rtl/rtl.f -f rtl/chk.f --top $(TOP)
+	slang $(SLANG_LINT_FLAGS) -f rtl/rtl.f -f rtl/chk.f --top $(TOP) $(addprefix -G,$(ALT_PARAMS))
 
 lint-format:
 	@for file in $(SV_FILES); do \
