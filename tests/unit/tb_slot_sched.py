@@ -1,9 +1,12 @@
 """ns_slot_sched bench: slot sequence, sweep pointer and its wrap, sweep length, scrub_en pause,
-reset in mid-frame, and single-replica upsets in the frame counter and sweep pointer.
+reset in mid-frame, single-replica upsets in the frame counter and sweep pointer, and recovery of
+the self-correcting frame ring and of an out-of-range sweep pointer.
 
 The expectation is written from the specification's "Frame and slot schedule" and "Scrub reads"
 sections: cycle n after reset is phase n mod FRAME_LEN; the pointer is 0 in cycle 0 and steps
-(wrapping at DEPTH-1) at the end of each scrub slot with scrub_en high.
+(wrapping to 0 from DEPTH-1 or above) at the end of each scrub slot with scrub_en high; the frame
+counter is a one-hot ring whose bit 0 is set only when no bit below FRAME_LEN-1 is, every other bit
+taking its lower neighbour.
 """
 
 import os
@@ -35,6 +38,17 @@ def slot_of(phase):
     return 1 << phase if phase < NUM_SLOT_PHASES else 0
 
 
+def ring_next(state):
+    """Next frame state by the specification's rule: phase 0 follows only when no phase below
+    FRAME_LEN-1 is hot; every other bit takes its lower neighbour (bit FRAME_LEN-1 shifts out)."""
+    below_last = state & ((1 << (FRAME_LEN - 1)) - 1)
+    return (below_last << 1) | (0 if below_last else 1)
+
+
+def is_one_hot(state):
+    return state != 0 and state & (state - 1) == 0
+
+
 class SchedModel:
     def __init__(self):
         self.in_reset = True
@@ -53,7 +67,7 @@ class SchedModel:
             return
         self.in_reset = False
         if self.phase == PHASE_SCRUB and scrub_en:
-            self.ptr = 0 if self.ptr == DEPTH - 1 else self.ptr + 1
+            self.ptr = 0 if self.ptr >= DEPTH - 1 else self.ptr + 1
         self.phase = (self.phase + 1) % FRAME_LEN
 
 
@@ -87,8 +101,30 @@ class Bench:
         handle.value = word ^ (1 << (replica * width + bit))
         self.upsets += 1
 
-    async def tick(self, upset=None, compare=True):
-        """One clock cycle: edge, optional upset just after it, then outputs read and checked.
+    def replicas(self, instance):
+        """Every replica's value of a triplicated register, replica 0 first."""
+        width = TMR_WIDTH[instance]
+        word = int(getattr(self.dut, instance).replica_q.value)
+        return [(word >> (replica * width)) & ((1 << width) - 1) for replica in range(NUM_REP)]
+
+    def deposit(self, instance, values):
+        """Write values[replica] into the named replicas; the others keep their value.
+
+        A sweep pointer written into every replica becomes the model's pointer as well.
+        """
+        width = TMR_WIDTH[instance]
+        handle = getattr(self.dut, instance).replica_q
+        word = int(handle.value)
+        for replica, value in values.items():
+            word &= ~(((1 << width) - 1) << (replica * width))
+            word |= value << (replica * width)
+        handle.value = word
+        if instance == "u_sweep_tmr" and len(set(values.values())) == 1 and len(values) == NUM_REP:
+            self.model.ptr = values[0]
+
+    async def tick(self, upset=None, compare=True, deposit=None):
+        """One clock cycle: edge, optional upset or deposit just after it, then outputs read and
+        checked.
 
         Returns (observed, expected) output tuples; compare=False only records them.
         """
@@ -101,10 +137,13 @@ class Bench:
                 self.scrub_zero_cycles.append(self.cycle)
         self.model.clock(self.rst_n, self.scrub_en)
         self.cycle = -1 if self.model.in_reset else self.cycle + 1
-        if upset is not None:
+        if upset is not None or deposit is not None:
             # Flops have taken this edge's values only once the read-write phase is reached.
             await ReadWrite()
-            self.upset(*upset)
+            if upset is not None:
+                self.upset(*upset)
+            if deposit is not None:
+                self.deposit(*deposit)
         await ReadOnly()
         observed = self.read_outputs()
         self.last_ptr = observed[1]
@@ -276,28 +315,201 @@ async def upsets_outvoted(dut):
 async def upsets_shift_schedule(dut):
     """Without TMR the same upsets reach the flops and change the schedule.
 
+    A flip of an idle-phase bit of the frame counter (phase 4 and up) is the exception: by the
+    self-correcting ring it cannot show on the strobes, so for it the bench asserts that the flip
+    reached the flop, that the strobes and pointer stay exactly the upset-free schedule, and that
+    the counter follows the ring rule back to the legal one-hot phase within FRAME_LEN-1 cycles.
+    That bit is flipped once in every phase; every other bit once, at a random phase.
+
     Runs without the bound checkers: their schedule assertions would rightly fire here.
     """
     assert TMR_CTRL == 0, "this test needs the single-copy build"
     bench = await start(dut, 4)
     shifted = {instance: 0 for instance in TMR_WIDTH}
+    absorbed = 0
     trials = 0
     for instance in sorted(TMR_WIDTH):
         bits = range(FRAME_LEN) if instance == "u_frame_tmr" else range(ADDR_W)
         for bit in bits:
-            await bench.run(bench.rng.randrange(1, 3 * FRAME_LEN))
-            differs = False
-            observed, expected = await bench.tick((instance, 0, bit), compare=False)
-            differs |= observed[:2] != expected[:2]
-            assert observed[2] == 0, "tmr_err high without TMR"
-            for _ in range(2 * FRAME_LEN):
-                observed, expected = await bench.tick(compare=False)
-                differs |= observed[:2] != expected[:2]
-                bench.set_scrub_en(1)
-            assert differs, f"upset {instance} bit {bit} did not change the schedule"
-            shifted[instance] += 1
+            idle_bit = instance == "u_frame_tmr" and bit >= NUM_SLOT_PHASES
+            for phase in range(FRAME_LEN) if idle_bit else [None]:
+                await bench.run(bench.rng.randrange(1, 3 * FRAME_LEN))
+                if idle_bit:
+                    while (bench.model.phase + 1) % FRAME_LEN != phase:
+                        await bench.tick()
+                    await check_idle_bit_absorbed(bench, bit)
+                    absorbed += 1
+                else:
+                    differs = False
+                    observed, expected = await bench.tick((instance, 0, bit), compare=False)
+                    differs |= observed[:2] != expected[:2]
+                    assert observed[2] == 0, "tmr_err high without TMR"
+                    for _ in range(2 * FRAME_LEN):
+                        observed, expected = await bench.tick(compare=False)
+                        differs |= observed[:2] != expected[:2]
+                        bench.set_scrub_en(1)
+                    assert differs, f"upset {instance} bit {bit} did not change the schedule"
+                    shifted[instance] += 1
+                trials += 1
+                await bench.reset()
+                await bench.tick()
+    dut._log.info("schedule changed by %s of %d upsets; %d idle-phase upsets absorbed",
+                  shifted, trials, absorbed)
+    idle_bits = FRAME_LEN - min(FRAME_LEN, NUM_SLOT_PHASES)
+    assert shifted == {"u_frame_tmr": FRAME_LEN - idle_bits, "u_sweep_tmr": ADDR_W}
+    assert absorbed == idle_bits * FRAME_LEN
+    assert trials == FRAME_LEN - idle_bits + ADDR_W + idle_bits * FRAME_LEN
+
+
+async def check_idle_bit_absorbed(bench, bit):
+    """Flip idle-phase bit of the single frame counter in this cycle and check it is absorbed."""
+    _, expected = await bench.tick(("u_frame_tmr", 0, bit))  # compares with the upset-free model
+    state = (1 << bench.model.phase) ^ (1 << bit)
+    where = f"idle-phase upset of bit {bit} in phase {bench.model.phase}"
+    assert bench.replicas("u_frame_tmr") == [state], \
+        f"{where}: counter {bench.replicas('u_frame_tmr')} after the flip, expected {[state]}"
+    steps = 0
+    while not is_one_hot(state):
+        state = ring_next(state)
+        steps += 1
+        await bench.tick()
+        assert bench.replicas("u_frame_tmr") == [state], \
+            f"{where}: counter {bench.replicas('u_frame_tmr')} {steps} cycles on, " \
+            f"expected {[state]}"
+    assert steps <= FRAME_LEN - 1, f"{where}: {steps} cycles to one-hot"
+    assert state == 1 << bench.model.phase, f"{where}: counter {state:#x} back in the wrong phase"
+    for _ in range(2 * FRAME_LEN):
+        await bench.tick()
+        assert bench.replicas("u_frame_tmr") == [1 << bench.model.phase], f"{where}: left the ring"
+
+
+def deposit_sets():
+    """Replica sets that receive a deposited frame state: with TMR two or three, so that the
+    voters cannot outvote it."""
+    if TMR_CTRL == 0:
+        return [(0,)]
+    return [(0, 1), (0, 2), (1, 2), (0, 1, 2)]
+
+
+@cocotb.test()
+async def frame_ring_self_correction(dut):
+    """Every frame state, legal or not, deposited into the counter recovers by the ring rule.
+
+    Each of the 2**FRAME_LEN states (all zero, one-hot, two or more hot bits) is written into the
+    frame counter (with TMR into two or into all three replicas, which the voters cannot outvote).
+    From the specification's rule alone the bench predicts the exact state sequence, cycle by cycle,
+    in every replica, until the counter is one-hot; it asserts that this takes at most FRAME_LEN-1
+    cycles, that a one-hot state simply rotates, and that from then on the strobes follow the normal
+    phase order from the phase reached. scrub_en is low throughout, so the pointer must hold.
+    Strobes are not checked while the state is not one-hot: the specification defines none there.
+
+    Runs without the bound checkers: an illegal state and the phase jump it leaves behind break the
+    schedule assertions, which would rightly stop the simulation.
+    """
+    bench = await start(dut, 5)
+    bench.set_scrub_en(0)
+    await bench.tick()
+    trials = 0
+    recovery_steps = {}
+    for deposited in range(1 << FRAME_LEN):
+        for replica_set in deposit_sets():
+            # Let the pointer move, then hold it: scrub_en is low from the deposit cycle on.
+            await bench.run(bench.rng.randrange(FRAME_LEN, 4 * FRAME_LEN), scrub_en_high=0.7)
+            bench.set_scrub_en(0)
+            values = dict.fromkeys(replica_set, deposited)
+            await bench.tick(compare=False, deposit=("u_frame_tmr", values))
+            held_ptr = bench.model.ptr
+            legal = 1 << bench.model.phase  # the upset-free state of the deposit cycle
+            state = deposited
+            where = f"state {state:#0{FRAME_LEN + 2}b} in replicas {replica_set}"
+            expect = [state if replica in replica_set else legal for replica in range(NUM_REP)]
+            assert bench.replicas("u_frame_tmr") == expect, \
+                f"{where}: replicas {bench.replicas('u_frame_tmr')} after the deposit, " \
+                f"expected {expect}"
+            slot, ptr, tmr_err = bench.read_outputs()
+            outvotable = TMR_CTRL == 1 and len(replica_set) < NUM_REP and state != legal
+            assert tmr_err == int(outvotable), f"{where}: sched_rep_tmr_err_g {tmr_err}"
+            assert ptr == held_ptr, f"{where}: pointer {ptr} moved with scrub_en low"
+            steps = 0
+            while not is_one_hot(state):
+                state_before = state
+                state = ring_next(state)
+                steps += 1
+                assert steps <= FRAME_LEN - 1, f"{where}: not one-hot after {FRAME_LEN - 1} cycles"
+                await bench.tick(compare=False)
+                observed = bench.replicas("u_frame_tmr")
+                assert observed == [state] * NUM_REP, \
+                    f"{where}: from {state_before:#x} the replicas went to {observed}, " \
+                    f"expected {state:#x}"
+                slot, ptr, tmr_err = bench.read_outputs()
+                assert tmr_err == 0, f"{where}: sched_rep_tmr_err_g with equal replicas"
+                assert ptr == held_ptr, f"{where}: pointer {ptr} moved with scrub_en low"
+            recovery_steps[steps] = recovery_steps.get(steps, 0) + 1
+            phase = state.bit_length() - 1
+            # The first one-hot cycle and two frames after it: strobes in the normal phase order.
+            for offset in range(2 * FRAME_LEN + 1):
+                if offset:
+                    phase = (phase + 1) % FRAME_LEN
+                    await bench.tick(compare=False)
+                slot, ptr, tmr_err = bench.read_outputs()
+                # A one-hot state deposited into two replicas reaches the third at the next edge;
+                # its deposit cycle was checked replica by replica above.
+                if offset or steps:
+                    assert bench.replicas("u_frame_tmr") == [1 << phase] * NUM_REP, \
+                        f"{where}: replicas {bench.replicas('u_frame_tmr')} " \
+                        f"left the ring in phase {phase}"
+                assert slot == slot_of(phase), \
+                    f"{where}: strobes {slot:#06b} in phase {phase}, expected {slot_of(phase):#06b}"
+                if offset or steps:
+                    assert tmr_err == 0, f"{where}: sched_rep_tmr_err_g with equal replicas"
+                assert ptr == held_ptr, f"{where}: pointer {ptr} moved with scrub_en low"
             trials += 1
             await bench.reset()
             await bench.tick()
-    dut._log.info("schedule changed by %s of %d upsets", shifted, trials)
-    assert trials == FRAME_LEN + ADDR_W
+    dut._log.info("frame states deposited: %d; cycles to one-hot: %s", trials,
+                  dict(sorted(recovery_steps.items())))
+    assert trials == (1 << FRAME_LEN) * len(deposit_sets())
+    # The slowest state (phases 0 to FRAME_LEN-2 all hot) needs the whole FRAME_LEN-1 cycles.
+    assert max(recovery_steps) == FRAME_LEN - 1
+
+
+@cocotb.test()
+async def sweep_pointer_out_of_range(dut):
+    """A sweep pointer at or above DEPTH, written into every replica, wraps to 0 at its next step.
+
+    The pointer holds the out-of-range value until the next scrub slot with scrub_en high, reads 0
+    after it, and then sweeps on from 0 as usual. Runs without the bound checkers: the pointer-range
+    assertion would rightly fire on the deposited value.
+    """
+    assert DEPTH < 1 << ADDR_W, "this test needs a build with DEPTH below 2**ADDR_W"
+    bench = await start(dut, 6)
+    await bench.tick()
+    values = [DEPTH, DEPTH + 1, (1 << ADDR_W) - 1]
+    values += [bench.rng.randrange(DEPTH, 1 << ADDR_W) for _ in range(2 * FRAME_LEN)]
+    for index, value in enumerate(values):
+        await bench.run(bench.rng.randrange(1, 3 * FRAME_LEN), scrub_en_high=0.6)
+        # Deposits land in every phase, the scrub slot included.
+        while bench.model.phase != (index + FRAME_LEN - 1) % FRAME_LEN:
+            await bench.tick()
+        bench.set_scrub_en(bench.rng.random() < 0.5)
+        await bench.tick(deposit=("u_sweep_tmr", dict.fromkeys(range(NUM_REP), value)))
+        assert bench.replicas("u_sweep_tmr") == [value] * NUM_REP, \
+            f"pointer {value}: deposit did not reach every replica"
+        assert int(bench.dut.sched_scrub_ptr_g.value) == value
+        for _ in range(8 * FRAME_LEN):
+            stepping = bench.model.phase == PHASE_SCRUB and bench.scrub_en
+            observed, _ = await bench.tick()
+            expect = 0 if stepping else value
+            assert observed[1] == expect, \
+                f"pointer {value}: read {observed[1]} expected {expect} (step {stepping})"
+            if stepping:
+                break
+            bench.set_scrub_en(bench.rng.random() < 0.5)
+        else:
+            raise AssertionError(f"pointer {value}: no scrub step with scrub_en in 8 frames")
+        assert bench.replicas("u_sweep_tmr") == [0] * NUM_REP
+        # Sweeping on from 0: the model checks every cycle; two more steps must be seen.
+        bench.set_scrub_en(1)
+        await bench.run(2 * FRAME_LEN + 1, scrub_en_high=1.0)
+        assert bench.model.ptr == 2, f"pointer {value}: model pointer {bench.model.ptr} after wrap"
+    dut._log.info("out-of-range pointers wrapped: %s", values)

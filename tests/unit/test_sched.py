@@ -81,3 +81,26 @@ def test_slot_sched_tmr0_upsets_shift():
 def test_slot_sched_fl5_tmr0_upsets_shift():
     run_slot_sched(5, 3000, 12, 0, "sched_fl5_t0_upset", 106, ["upsets_shift_schedule"],
                    checkers=False)
+
+
+# Illegal frame states (all zero, multi-hot) and out-of-range sweep pointers deposited into the
+# replicas break the schedule and pointer-range assertions, which would (rightly) stop the
+# simulation: these builds leave the checkers out.
+def test_slot_sched_fl4_tmr0_ring_recovery():
+    run_slot_sched(4, 4096, 12, 0, "sched_fl4_t0_ring", 107, ["frame_ring_self_correction"],
+                   checkers=False)
+
+
+def test_slot_sched_fl4_tmr1_ring_recovery():
+    run_slot_sched(4, 4096, 12, 1, "sched_fl4_t1_ring", 108, ["frame_ring_self_correction"],
+                   checkers=False)
+
+
+def test_slot_sched_fl5_d3000_tmr0_ring_recovery():
+    run_slot_sched(5, 3000, 12, 0, "sched_fl5_d3000_t0_ring", 109,
+                   ["frame_ring_self_correction", "sweep_pointer_out_of_range"], checkers=False)
+
+
+def test_slot_sched_fl5_d3000_tmr1_ring_recovery():
+    run_slot_sched(5, 3000, 12, 1, "sched_fl5_d3000_t1_ring", 110,
+                   ["frame_ring_self_correction", "sweep_pointer_out_of_range"], checkers=False)
