@@ -242,6 +242,13 @@ A slot with nothing to issue, and a request whose address is at or above
 and one read per frame. A request is granted in the first slot of its kind
 at or after the cycle in which it is raised.
 
+The frame counter is a one-hot ring. It is self-correcting: phase 0
+follows only when no phase below ``FRAME_LEN-1`` is hot, every other bit
+takes its lower neighbour. A legal state is unchanged by this; an all-zero
+or multi-hot state, which takes two upsets in one cycle, is one-hot again
+within ``FRAME_LEN-1`` cycles. A sweep pointer at or above ``DEPTH-1`` wraps
+to 0 at its next step.
+
 Reset and cycle numbering
 -------------------------
 
@@ -439,7 +446,10 @@ different cycles never add up. The frame counter and sweep pointer give each
 replica its own next-state logic fed by its own voter, so one upset or
 transient anywhere in a counter is outvoted. The disagreement outputs are
 ORed and registered into ``tmr_err``. Replicas and voters carry ``keep``
-attributes so that synthesis cannot merge them; ``make elab`` counts them.
+attributes so that synthesis cannot merge them; ``make elab`` counts them
+after a flattened synthesis: every bit must keep all its replicas, except a
+bit that synthesis finds constant (such as the stage-M token's address-error
+bit when ``DEPTH`` = ``2**ADDR_W``), which goes from every replica at once.
 
 Protected registers:
 
@@ -678,7 +688,8 @@ ns_sched_chk     exactly one strobe of each kind per frame, in its phase; no
                  slot with ``scrub_en`` and steps by one or wraps to 0
 ns_pipe_chk      a token leaves S exactly three cycles after it was in M;
                  order kept; status one-hot for a valid in-range token
-ns_memp_chk      at most one source asks per cycle, and only in its slot
+ns_memp_chk      at most one source asks per cycle, and only in its slot; the
+                 pins and the stage-M token carry what was asked one cycle before
 ns_scrub_chk     a write-back issues only in a write-back slot, from a live
                  entry, with a zero-syndrome codeword, never after a client
                  write to its address since its read; no silent overflow; one

@@ -50,7 +50,10 @@ module ns_slot_sched
   always_comb begin
     for (int i = 0; i < int'(NUM_REP); i++) begin
       frame_en_rep[i]   = 1'b1;
-      frame_next_rep[i] = {frame_voted_rep[i][FRAME_LEN-2:0], frame_voted_rep[i][FRAME_LEN-1]};
+      // Self-correcting ring: phase 0 follows only when no phase below the
+      // last is hot, so an all-zero or multi-hot state (two upsets in one
+      // cycle) is one-hot again within FRAME_LEN-1 cycles instead of hanging.
+      frame_next_rep[i] = {frame_voted_rep[i][FRAME_LEN-2:0], ~|frame_voted_rep[i][FRAME_LEN-2:0]};
       sweep_en_rep[i]   = frame_voted_rep[i][PHASE_SCRUB] && scrub_en;
       if (sweep_voted_rep[i] >= LAST_ADDR) begin
         sweep_next_rep[i] = '0;
