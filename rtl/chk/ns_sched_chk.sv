@@ -44,7 +44,7 @@ module ns_sched_chk
 
   always_comb begin
     scrub_step_g = sched_all_slot_g.scrub && scrub_en;
-    ptr_next_g   = (sched_scrub_ptr_g == LAST_ADDR) ? '0 : sched_scrub_ptr_g + ADDR_W'(1);
+    ptr_next_g   = (sched_scrub_ptr_g >= LAST_ADDR) ? '0 : sched_scrub_ptr_g + ADDR_W'(1);
   end
 
   // The pointer one cycle later: ptr_next_q after a scrub step, else ptr_prev_q.
