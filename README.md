@@ -1,0 +1,74 @@
+# nibble-scrub
+
+A SEC-DED error-correction and memory-scrubbing engine in SystemVerilog for
+the event-buffer SRAM of a space neutron spectrometer. It sits between an
+event writer, a readout reader and one external single-port synchronous
+SRAM, and gives each client its memory access on a fixed frame of slots:
+
+- every word is stored with a Hsiao minimum odd-weight-column SEC-DED code
+  (32 data bits, 7 check bits at the defaults);
+- single-bit upsets are corrected on read, double-bit upsets are flagged;
+- a background sweep reads every word once per 16,384 cycles and writes
+  corrections back in a dedicated slot, cancelled if a client wrote the word
+  in between;
+- the frame counter, sweep pointer, memory command, read tokens, write snoop
+  and write-back queue are held in triple modular redundancy with voter
+  refresh;
+- no correction, scrub or upset moves a client's timing: `rd_data` arrives
+  exactly `READ_LAT` = 5 cycles after `rd_gnt`, always.
+
+The specification is [doc/spec.rst](doc/spec.rst): ports, parameters, the H
+matrix and its construction rule, the frame schedule, the pipeline, the
+write-back queue and hazard rule, every error case, TMR and reset.
+
+## Layout
+
+| path | contents |
+|---|---|
+| `rtl/` | the design, one module per file; `rtl.f` lists it in compile order |
+| `rtl/chk/` | bound checker modules (assertions); `chk.f` lists them |
+| `tests/model/` | Python reference model: Hsiao code, write-back queue, SRAM, cycle-accurate top |
+| `tests/unit/`, `tests/top/` | cocotb benches and the pytest files that build and run them |
+| `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere; none are needed yet, every stimulus comes from fixed seeds in the benches |
+| `doc/` | the specification |
+| `flow/` | Yosys elaboration check, OpenROAD flow settings and timing constraints for sky130hd |
+| `.ci/run` | the CI entry point |
+
+## Build and test
+
+Tools on `PATH`: Verilator 5.052, slang, Verible, Yosys (with `read_slang`),
+Python 3.11, make, g++. The Python test tools (cocotb 2.1.0, galois, pytest,
+pytest-xdist) go into a virtual environment in the build folder:
+
+```sh
+python3 -m venv build/venv
+build/venv/bin/pip install cocotb==2.1.0 galois==0.4.12 pytest==9.2.0 pytest-xdist==3.9.0
+make lint test elab
+```
+
+`bash .ci/run` does exactly that, from a clean clone, with nothing taken from
+the caller's home folder.
+
+| target | what it runs |
+|---|---|
+| `make lint` | `verilator --lint-only -Wall` and slang (warnings as errors, never-assigned variables flagged) on the whole design with its checkers, at the defaults and at the second configuration; `verible-verilog-format --verify` on every SystemVerilog file. Each waiver is a comment with its reason on its line. |
+| `make test` | every pytest file under `tests/`: the model's own tests and all cocotb benches on Verilator, assertions on, from random initial flop values, fixed seeds |
+| `make elab` | `flow/elab.tcl` in Yosys at both configurations: no latch, no combinational loop, no undriven or multiply driven net (`check -assert`; a variable never assigned at all reads as x in Yosys, so `make lint` catches that one), and every TMR register still holds three replicas and three voters after flattened synthesis |
+| `make pnr` | the OpenROAD flow on sky130hd with `flow/config.mk` (release check, not part of CI) |
+
+Slang-based tools need `--max-constexpr-steps 4000000` for the H-matrix
+constant function at `DATA_W` 64; the Makefile and flow settings pass it.
+
+## Measured figures
+
+| figure | target | measured | by |
+|---|---|---|---|
+| grant-to-data latency, every read of every top-level test | 5 cycles, zero spread | min 5, max 5 | `make test` (`tests/top`) |
+| sweep period between `sweep_done` pulses | 16,384 cycles (327.68 us at 50 MHz) | 16,384 cycles, all 4,096 addresses read once | `make test` (`test_full_sweep`) |
+| single errors corrected, double errors detected, on the model | all | all (39 + 741 patterns at `DATA_W` 32; also 8, 16, 64) | `make test` (`tests/model/test_hsiao_model.py`) |
+| TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 9 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
+
+## Known issues
+
+- Coverage, formal proofs, mutation testing and the gate-level simulation of
+  the routed netlist are not built yet.
