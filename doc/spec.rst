@@ -427,7 +427,9 @@ Report pulses last one cycle, in the cycle after the result left stage S
 (the same cycle as ``rd_valid`` for a client read). Scrub results are
 reported like client results with ``err_from_scrub`` high; only one result
 leaves the pipeline per cycle, so pulses never collide. ``rd_corrected``,
-``rd_uncorrectable`` and ``rd_addr_err`` are mutually exclusive.
+``rd_uncorrectable`` and ``rd_addr_err`` are mutually exclusive and high only
+with ``rd_valid``; ``rd_data`` holds its last value between responses.
+``corr_addr``, ``uncorr_addr`` and ``err_from_scrub`` reset to zero.
 
 A client must hold a raised request, its address and its write data until
 the grant. A request dropped earlier is simply not granted; the bound
