@@ -42,7 +42,7 @@ def test_geometry(data_w):
     assert len(set(cols)) == len(cols), "columns not distinct"
     assert all(weight(col) % 2 == 1 for col in cols), "even-weight column"
     data_weights = [weight(col) for col in cols[:data_w]]
-    assert all(w >= 3 for w in data_weights)
+    assert all(column_weight >= 3 for column_weight in data_weights)
     assert data_weights == sorted(data_weights), "a weight-5 column before a weight-3 one"
     # Weight-3 columns are used up before any weight-5 one is taken.
     num_weight3 = len(list(itertools.combinations(range(check_w), 3)))
@@ -70,9 +70,9 @@ def test_minimum_distance_four(data_w):
     # Some four columns sum to zero: the distance is exactly four.
     cols = hsiao.columns(data_w)
     index = {col: pos for pos, col in enumerate(cols)}
-    quad = next((a, b, c, index[cols[a] ^ cols[b] ^ cols[c]])
-                for a, b, c in itertools.combinations(range(code_w), 3)
-                if index.get(cols[a] ^ cols[b] ^ cols[c], -1) > c)
+    quad = next((first, second, third, index[cols[first] ^ cols[second] ^ cols[third]])
+                for first, second, third in itertools.combinations(range(code_w), 3)
+                if index.get(cols[first] ^ cols[second] ^ cols[third], -1) > third)
     assert np.linalg.matrix_rank(matrix[:, list(quad)]) == 3
     # Full rank: every syndrome value is reachable.
     assert np.linalg.matrix_rank(matrix) == hsiao.check_width(data_w)
@@ -160,7 +160,7 @@ def test_spec_matrix_for_32():
     for row, (data_bits, check_bits, row_weight) in rows.items():
         # Data bit 31 on the left; check 6..0.
         model_data = "".join(str((cols[bit] >> row) & 1) for bit in range(31, -1, -1))
-        model_check = "".join(str((cols[32 + k] >> row) & 1) for k in range(6, -1, -1))
+        model_check = "".join(str((cols[32 + check] >> row) & 1) for check in range(6, -1, -1))
         assert data_bits == model_data, f"row {row}"
         assert check_bits == model_check, f"row {row}"
         assert row_weight == weights[row] == data_bits.count("1") + check_bits.count("1")

@@ -58,10 +58,11 @@ class Geometry:
                      wb_ok=bool(value >> self.addr_w & 1),
                      addr=value & ((1 << self.addr_w) - 1))
 
-    def pack_snoop(self, snoop_addr):
-        # snoop_t is packed {valid, addr}; None is no snoop.
+    def pack_snoop(self, snoop_addr, idle_addr=0):
+        # snoop_t is packed {valid, addr}; None is no snoop, which still carries idle_addr in its
+        # address field: only the valid bit says that no write happened.
         if snoop_addr is None:
-            return 0
+            return idle_addr
         return (1 << self.addr_w) | snoop_addr
 
     def unpack_result(self, value):
@@ -76,8 +77,8 @@ class Geometry:
 
 def geometry_of(dut):
     code_w = len(dut.mem_rdata)
-    data_w = next(w for w in range(hsiao.MIN_DATA_W, hsiao.MAX_DATA_W + 1)
-                  if hsiao.code_width(w) == code_w)
+    data_w = next(width for width in range(hsiao.MIN_DATA_W, hsiao.MAX_DATA_W + 1)
+                  if hsiao.code_width(width) == code_w)
     geometry = Geometry(data_w=data_w, addr_w=len(dut.wrp_all_snoop_m) - 1)
     assert len(dut.memp_pipe_token_m) == geometry.addr_w + 4
     assert len(dut.pipe_all_result_s) == geometry.addr_w + 4 + 3 + data_w + code_w
@@ -87,11 +88,13 @@ def geometry_of(dut):
 @dataclass
 class Cycle:
     """Stimulus of one cycle: reset low, the stage-M token, the write snoop address (or None),
-    and an upset (stage, bit of its packed replica register) forced just after the edge."""
+    an upset (stage, bit of its packed replica register) forced just after the edge, and the
+    address field of an invalid snoop (None: the bench picks one, often a token in flight)."""
     reset: bool = False
     token_m: Token = INVALID
     snoop: int | None = None
     upset: tuple | None = None
+    idle_snoop: int | None = None
 
 
 class PipeModel:
@@ -142,7 +145,7 @@ class Sram:
         self.geometry = geometry
         self.rng = rng
         self.words = {}
-        for addr in rng.sample(range(geometry.in_range), num_words):
+        for addr in rng.sample(range(geometry.in_range), min(num_words, geometry.in_range)):
             self.words[addr] = self.make_word()
 
     def make_word(self):
@@ -174,6 +177,11 @@ class Bench:
         self.dut = dut
         self.geometry = geometry_of(dut)
         self.rng = random.Random(seed)
+        # Own generator for the address field of invalid snoops, so that the rest of the
+        # stimulus does not depend on it.
+        self.idle_rng = random.Random(seed + 1)
+        self.last_snoop = 0
+        self.idle_hits = 0
         self.sram = Sram(self.geometry, self.rng)
         self.model = PipeModel(self.geometry.data_w)
         self.previous_token_m = INVALID
@@ -190,6 +198,21 @@ class Bench:
         return Token(valid=True, src_scrub=self.rng.random() < 0.5, addr_err=addr_err,
                      wb_ok=self.rng.random() < 0.9, addr=addr)
 
+    def idle_snoop_addr(self, cycle):
+        """Address field of an invalid snoop: mostly that of a token in D, C or S (an address the
+        design must not match without the valid bit), else the last snoop's address, as a
+        write port holding its register would show, or a random in-range address."""
+        if cycle.idle_snoop is not None:
+            return cycle.idle_snoop
+        live = [token.addr for token in self.model.token.values()
+                if token.valid and not token.addr_err]
+        roll = self.idle_rng.random()
+        if live and roll < 0.6:
+            return self.idle_rng.choice(live)
+        if roll < 0.8:
+            return self.last_snoop
+        return self.idle_rng.randrange(self.geometry.in_range)
+
     async def run(self, cycles):
         """Drive each cycle just after its rising edge; check every output at its falling edge."""
         dut = self.dut
@@ -199,7 +222,14 @@ class Bench:
             dut.rst_n.value = 0 if cycle.reset else 1
             dut.memp_pipe_token_m.value = self.geometry.pack_token(cycle.token_m)
             dut.mem_rdata.value = mem_rdata
-            dut.wrp_all_snoop_m.value = self.geometry.pack_snoop(cycle.snoop)
+            if cycle.snoop is None:
+                idle_addr = self.idle_snoop_addr(cycle)
+                self.idle_hits += sum(1 for token in self.model.token.values()
+                                      if token.valid and token.wb_ok and token.addr == idle_addr)
+            else:
+                idle_addr = 0
+                self.last_snoop = cycle.snoop
+            dut.wrp_all_snoop_m.value = self.geometry.pack_snoop(cycle.snoop, idle_addr)
             if cycle.reset:
                 self.model.clear()
             if cycle.upset is not None:
@@ -259,8 +289,9 @@ async def start(dut, seed):
 
 
 def report(bench, name):
-    bench.dut._log.info("%s: %d cycles checked, results seen %s, wb_ok clears by snoops %d", name,
-                        bench.checked, bench.seen, bench.model.wb_cleared)
+    bench.dut._log.info("%s: %d cycles checked, results seen %s, wb_ok clears by snoops %d, "
+                        "invalid snoops on a token in flight %d", name, bench.checked, bench.seen,
+                        bench.model.wb_cleared, bench.idle_hits)
 
 
 @cocotb.test()
@@ -303,6 +334,7 @@ async def sparse_reads_and_snoops(dut):
     for kind in ("clean", "corrected", "uncorrectable", "addr_err"):
         assert bench.seen[kind] > 10, bench.seen
     assert bench.model.wb_cleared > 50, f"only {bench.model.wb_cleared} snoop clears"
+    assert bench.idle_hits > 200, f"only {bench.idle_hits} invalid snoops on a token in flight"
     report(bench, "sparse_reads_and_snoops")
 
 
@@ -315,7 +347,7 @@ async def snoop_clears_wb_ok_in_each_stage(dut):
     for stage_index, stage in enumerate(STAGES):
         for src_scrub in (False, True):
             addr = bench.rng.choice(addresses)
-            other = bench.rng.choice([a for a in addresses if a != addr])
+            other = bench.rng.choice([candidate for candidate in addresses if candidate != addr])
             token = Token(valid=True, src_scrub=src_scrub, wb_ok=True, addr=addr)
             # Token in M at cycle 0; it is in D at 1, C at 2, S at 3 (its result leaves S at 3).
             for snoop_addr, cleared in ((addr, True), (other, False)):
@@ -336,6 +368,39 @@ async def snoop_clears_wb_ok_in_each_stage(dut):
     assert bench.observed[start_index + 3][0].wb_ok
     assert cleared_results == 6
     report(bench, "snoop_clears_wb_ok_in_each_stage")
+
+
+@cocotb.test()
+async def invalid_snoop_keeps_wb_ok(dut):
+    """A snoop with its valid bit low is no write: carrying the address of a token in D, C or S,
+    in one stage or in all three, it leaves that token's wb_ok set."""
+    bench = await start(dut, seed=606)
+    addresses = bench.sram.addresses()
+    kept = 0
+    for stages in [(stage,) for stage in STAGES] + [STAGES]:
+        for src_scrub in (False, True):
+            addr = bench.rng.choice(addresses)
+            token = Token(valid=True, src_scrub=src_scrub, wb_ok=True, addr=addr)
+            cycles = [Cycle(token_m=token)] + [Cycle(idle_snoop=addr) if stage in stages
+                                               else Cycle() for stage in STAGES] + [Cycle()]
+            start_index = len(bench.observed)
+            await bench.run(cycles)
+            result_token = bench.observed[start_index + 3][0]
+            assert result_token.valid and result_token.addr == addr, result_token
+            assert result_token.wb_ok, \
+                f"invalid snoop of {addr:#x} in {'/'.join(stages)} cleared wb_ok: {result_token}"
+            kept += 1
+    # Back-to-back reads with every snoop invalid and on an address in flight: none cleared.
+    start_index = len(bench.observed)
+    tokens = [replace(bench.random_token(addr_err_share=0), wb_ok=True) for _ in range(200)]
+    await bench.run([Cycle(token_m=token) for token in tokens])
+    await bench.drain()
+    results = [got[0] for got in bench.observed[start_index:] if got[0].valid]
+    assert len(results) == len(tokens) and all(result.wb_ok for result in results), \
+        f"{sum(not result.wb_ok for result in results)} of {len(results)} results lost wb_ok"
+    assert kept == 8 and bench.model.wb_cleared == 0, (kept, bench.model.wb_cleared)
+    assert bench.idle_hits > 100, f"only {bench.idle_hits} invalid snoops on a token in flight"
+    report(bench, "invalid_snoop_keeps_wb_ok")
 
 
 @cocotb.test()

@@ -1,8 +1,6 @@
 """ns_scrub_ctrl bench: scrub read command and token, write-back queue (fill, drain, overflow,
-kills), sweep_done, scrub_en pause and reset with entries pending, checked every cycle.
-
-Expectations come from the WbQueue model and the specification's "Scrubbing, write-back and
-the hazard rule" section; the unit's inputs are driven from the bench's own phase sequence.
+kills), sweep_done, scrub_en pause and reset with entries pending, checked every cycle against
+the WbQueue model and the specification's "Scrubbing, write-back and the hazard rule" section.
 """
 
 import os
@@ -103,9 +101,12 @@ class Bench:
         self.ptr = 0
         self.scrub_en = 1
         self.snoop_hist = [None, None]  # snoops of the two cycles before this one
+        # Own generator for the address field of invalid snoops, so that the rest of the
+        # stimulus does not depend on it.
+        self.idle_rng = random.Random(seed + 1)
         self.cycles = 0
         self.counts = {"issued": 0, "dropped": 0, "sweep_done": 0, "scrub_reads": 0,
-                       "killed": 0, "enqueued": 0}
+                       "killed": 0, "enqueued": 0, "idle_hits": 0}
 
     def next_phase(self):
         """Phase of the coming cycle: FRAME_LEN-1 in reset, then 0, 1, ... as the schedule."""
@@ -120,12 +121,24 @@ class Bench:
         handle.value = int(handle.value) ^ (1 << (replica * width + bit))
         self.counts["upsets"] = self.counts.get("upsets", 0) + 1
 
+    def idle_snoop_addr(self, idle_snoop):
+        """Address field of an invalid snoop: idle_snoop if given, else mostly a live entry's
+        address (which only the valid bit keeps from killing it), else a random one."""
+        random_addr = self.rng.randrange(1 << ADDR_W)
+        if idle_snoop is not None:
+            return idle_snoop
+        live = [addr for addr, _ in self.queue.entries]
+        if live and self.idle_rng.random() < 0.6:
+            return self.idle_rng.choice(live)
+        return random_addr
+
     async def cycle(self, result=None, snoop=None, scrub_en=None, ptr=None, slot=None,
-                    upset=False):
+                    upset=False, idle_snoop=None):
         """Drive one cycle's inputs just after the edge, then check the combinational outputs.
 
         result: Result or None; snoop: address or None; slot overrides the phase strobe.
         upset: flip one queue replica bit just after the edge (TMR builds only).
+        idle_snoop: address field of the snoop when it is not valid (None: the bench picks).
         Returns (issued, dropped) from the model.
         """
         dut = self.dut
@@ -153,7 +166,13 @@ class Bench:
         dut.sched_scrub_ptr_g.value = self.ptr
         dut.scrub_en.value = self.scrub_en
         dut.pipe_all_result_s.value = result.packed()
-        snoop_addr = snoop if snoop is not None else self.rng.randrange(1 << ADDR_W)
+        if snoop is not None:
+            snoop_addr = snoop
+        else:
+            snoop_addr = self.idle_snoop_addr(idle_snoop)
+            if self.rst_n:
+                self.counts["idle_hits"] += sum(1 for addr, _ in self.queue.entries
+                                                if addr == snoop_addr)
         dut.wrp_all_snoop_m.value = pack_fields([(int(snoop is not None), 1), (snoop_addr, ADDR_W)])
         await ReadOnly()
         self.cycles += 1
@@ -269,7 +288,8 @@ async def fill_drain_overflow(dut):
     await bench.enqueue_now(0x55)
     await bench.cycle()
     issued, dropped = await bench.enqueue_now(0x66)  # phase 3
-    assert issued[0] == 0x44 and not dropped and [a for a, _ in bench.queue.entries] == [0x55, 0x66]
+    assert issued[0] == 0x44 and not dropped
+    assert [addr for addr, _ in bench.queue.entries] == [0x55, 0x66]
     # The entry enqueued in a write-back slot waits for the next one.
     await bench.to_phase(PHASE_WRITEBACK)
     assert (await bench.cycle())[0][0] == 0x55
@@ -288,7 +308,7 @@ async def fill_drain_overflow(dut):
     data = bench.rng.getrandbits(DATA_W)
     await bench.cycle(result=corrected_result(9, data, src_scrub=0))
     await bench.cycle(ptr=7, result=corrected_result(9, data, src_scrub=1))
-    assert [a for a, _ in bench.queue.entries] == [9, 9]
+    assert [addr for addr, _ in bench.queue.entries] == [9, 9]
     for _ in range(3 * FRAME_LEN):
         await bench.cycle()
     assert not bench.queue.entries
@@ -318,7 +338,7 @@ async def kills(dut):
                 result = corrected_result(next_addr, 0) if with_enqueue else None
                 next_addr += 1
                 issued, dropped = await bench.cycle(result=result, snoop=victim)
-                assert victim not in [a for a, _ in bench.queue.entries]
+                assert victim not in [addr for addr, _ in bench.queue.entries]
                 assert not dropped, "the kill did not free space for the enqueue"
                 if survivor is not None:
                     assert issued is not None and issued[0] == survivor
@@ -330,7 +350,7 @@ async def kills(dut):
     await bench.enqueue_now(0x201)
     await bench.enqueue_now(0x202)
     issued, dropped = await bench.enqueue_now(0x203, snoop=0x201)
-    assert not dropped and [a for a, _ in bench.queue.entries] == [0x202, 0x203]
+    assert not dropped and [addr for addr, _ in bench.queue.entries] == [0x202, 0x203]
     # Kill of the head in the write-back slot: the next entry issues instead.
     issued, _ = await bench.cycle(snoop=0x202)
     assert issued is not None and issued[0] == 0x203
@@ -351,6 +371,32 @@ async def kills(dut):
     await bench.enqueue_now(0x310, snoop=0x310)
     assert not bench.queue.entries
     assert bench.counts["killed"] >= 2 * WB_QUEUE_DEPTH * FRAME_LEN, bench.counts
+
+
+@cocotb.test()
+async def invalid_snoop_spares_entries(dut):
+    """A snoop with its valid bit low is no write: carrying a live entry's address at every
+    queue position, from every phase on until the entry has issued, it kills nothing."""
+    bench = await start(dut, 7)
+    next_addr = 0x180
+    spared = 0
+    for position in range(WB_QUEUE_DEPTH):
+        for snoop_phase in range(FRAME_LEN):
+            await bench.to_phase((snoop_phase + 1) % FRAME_LEN)
+            for _ in range(FRAME_LEN):
+                await bench.enqueue_now(next_addr)
+                next_addr += 1
+            assert len(bench.queue.entries) == WB_QUEUE_DEPTH
+            victim = bench.queue.entries[position][0]
+            issued_addrs = []
+            for _ in range(3 * FRAME_LEN):
+                issued, _ = await bench.cycle(idle_snoop=victim)
+                if issued is not None:
+                    issued_addrs.append(issued[0])
+            assert victim in issued_addrs, f"entry {victim:#x} never issued: {issued_addrs}"
+            spared += 1
+    assert bench.counts["killed"] == 0 and spared == WB_QUEUE_DEPTH * FRAME_LEN, bench.counts
+    assert bench.counts["idle_hits"] >= WB_QUEUE_DEPTH * FRAME_LEN, bench.counts
 
 
 @cocotb.test()
@@ -468,6 +514,7 @@ async def mix(bench, cycles, upset_rate=0.0):
     counts = bench.counts
     assert counts["issued"] > 500 and counts["dropped"] > 50 and counts["killed"] > 50, counts
     assert counts["sweep_done"] > 50 and counts["scrub_reads"] > 3000, counts
+    assert counts["idle_hits"] > 1000, counts
 
 
 @cocotb.test()

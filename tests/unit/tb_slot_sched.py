@@ -1,12 +1,6 @@
 """ns_slot_sched bench: slot sequence, sweep pointer and its wrap, sweep length, scrub_en pause,
 reset in mid-frame, single-replica upsets in the frame counter and sweep pointer, and recovery of
-the self-correcting frame ring and of an out-of-range sweep pointer.
-
-The expectation is written from the specification's "Frame and slot schedule" and "Scrub reads"
-sections: cycle n after reset is phase n mod FRAME_LEN; the pointer is 0 in cycle 0 and steps
-(wrapping to 0 from DEPTH-1 or above) at the end of each scrub slot with scrub_en high; the frame
-counter is a one-hot ring whose bit 0 is set only when no bit below FRAME_LEN-1 is, every other bit
-taking its lower neighbour.
+the self-correcting frame ring and of an out-of-range sweep pointer, checked against SchedModel.
 """
 
 import os
@@ -50,6 +44,12 @@ def is_one_hot(state):
 
 
 class SchedModel:
+    """Written from the specification's "Frame and slot schedule" and "Scrub reads" sections:
+    cycle n after reset is phase n mod FRAME_LEN; the pointer is 0 in cycle 0 and steps (wrapping
+    to 0 from DEPTH-1 or above) at the end of each scrub slot with scrub_en high; the frame counter
+    is a one-hot ring whose bit 0 is set only when no bit below FRAME_LEN-1 is, every other bit
+    taking its lower neighbour."""
+
     def __init__(self):
         self.in_reset = True
         self.phase = FRAME_LEN - 1

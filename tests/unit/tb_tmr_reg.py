@@ -1,8 +1,5 @@
-"""ns_tmr_reg bench: reset value, load, hold, single-replica upsets outvoted and healed by refresh.
-
-The expectation is a replica-level model written from the specification's port list:
-replica i loads d_rep[i] when en_rep[i], else its own voted value; each voter is the
-bitwise majority of the three replicas.
+"""ns_tmr_reg bench: reset value, load, hold, single-replica upsets outvoted and healed by refresh,
+checked against a replica-level model written from the specification's port list.
 """
 
 import os
@@ -22,8 +19,8 @@ MASK = (1 << WIDTH) - 1
 def majority(reps):
     if len(reps) == 1:
         return reps[0]
-    a, b, c = reps
-    return (a & b) | (a & c) | (b & c)
+    first, second, third = reps
+    return (first & second) | (first & third) | (second & third)
 
 
 def pack(values):
@@ -39,6 +36,9 @@ def unpack(word):
 
 
 class TmrModel:
+    """Replica i loads d_rep[i] when en_rep[i], else its own voted value; each voter is the
+    bitwise majority of the three replicas."""
+
     def __init__(self):
         self.reps = [RESET_VALUE] * NUM_REP
 

@@ -1,4 +1,4 @@
-"""Unit tests of the ECC units: Hsiao encoder and decoder at every tested width, and the
+"""Unit tests of the ECC units at every tested width: Hsiao encoder and decoder, and the
 correction pipeline with and without TMR."""
 
 import pytest
@@ -9,7 +9,7 @@ WIDTHS = [8, 16, 32, 64]
 DECODER_TESTS = ["decoder_every_single_and_double_error", "decoder_three_or_more_errors",
                  "decoder_every_syndrome"]
 PIPE_TESTS = ["back_to_back_reads", "sparse_reads_and_snoops", "snoop_clears_wb_ok_in_each_stage",
-              "reset_mid_pipeline"]
+              "invalid_snoop_keeps_wb_ok", "reset_mid_pipeline"]
 
 
 @pytest.mark.parametrize("data_w", WIDTHS)
@@ -24,8 +24,11 @@ def test_hsiao_dec(data_w):
             tag=f"dec_w{data_w}", testcase=DECODER_TESTS)
 
 
-@pytest.mark.parametrize("data_w, addr_w, tmr_ctrl", [(32, 12, 1), (16, 6, 0)],
-                         ids=["w32_tmr1", "w16_tmr0"])
+# Every tested width; ADDR_W from a small memory at DATA_W 8 to a wide one at 64, so the
+# token and result layouts change with both.
+@pytest.mark.parametrize("data_w, addr_w, tmr_ctrl",
+                         [(8, 7, 1), (16, 6, 0), (32, 12, 1), (64, 16, 0)],
+                         ids=["w8_tmr1", "w16_tmr0", "w32_tmr1", "w64_tmr0"])
 def test_ecc_pipe(data_w, addr_w, tmr_ctrl):
     # Upsets into single replicas exist only where there are three of them.
     testcases = PIPE_TESTS + (["single_replica_upsets"] if tmr_ctrl else [])

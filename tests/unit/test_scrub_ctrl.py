@@ -3,7 +3,8 @@
 import sim
 
 
-COMMON_SCRUB_TESTS = ["fill_drain_overflow", "kills", "never_enter", "pause_and_reset", "random_mix"]
+COMMON_SCRUB_TESTS = ["fill_drain_overflow", "kills", "invalid_snoop_spares_entries", "never_enter",
+                      "pause_and_reset", "random_mix"]
 
 
 def run_scrub_ctrl(data_w, depth, addr_w, tmr_ctrl, frame_len, tag, seed, testcase):
