@@ -1,11 +1,13 @@
-"""Builds the RTL with Verilator through the cocotb runner and runs one cocotb module.
+"""Builds the RTL with Verilator through the cocotb runner and runs cocotb modules.
 
-Every build binds the checkers, has assertions on and starts from random flop values.
-"""
+Builds bind the checkers (unless told not to) with assertions on. Each simulation starts from
+random flop values, which only its first cocotb test sees: later ones start from the state the
+previous one left."""
 
 import hashlib
 import os
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
@@ -59,16 +61,30 @@ def _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env, l
     )
 
 
+def tests_run(results):
+    """Names of the cocotb tests recorded in a results file, in the order they ran."""
+    root = ElementTree.parse(results).getroot()
+    return [case.get("name") for suite in root.iter("testsuite")
+            for case in suite.findall("testcase")]
+
+
 def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=(),
         testcase=None, checkers=True, extra_env=None, build_args=()):
     """Build toplevel with parameters and run the cocotb module; fail unless every test passed.
 
-    build_args: extra Verilator options for this build only.
+    testcase: names of the cocotb tests to run; each must run exactly once, so a misspelled or
+    renamed name fails. build_args: extra Verilator options for this build only.
     """
     runner, build_dir = _build(toplevel, parameters, tag, extra_sources, checkers, build_args)
     results = _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env)
     num_tests, num_failed = get_results(results)
     assert num_tests > 0, f"{test_module}: no cocotb test ran"
+    if testcase is not None:
+        requested = [testcase] if isinstance(testcase, str) else list(testcase)
+        ran = tests_run(results)
+        assert num_tests == len(requested) and sorted(ran) == sorted(requested), \
+            (f"{test_module}: {num_tests} cocotb tests ran for {len(requested)} requested; "
+             f"ran {ran}, requested {requested}")
     assert num_failed == 0, f"{test_module}: {num_failed} of {num_tests} cocotb tests failed"
 
 
@@ -77,9 +93,26 @@ def run_expect_failure(toplevel, test_module, message, parameters=None, tag="", 
     """Build with the checkers and run; fail unless the run fails and its log holds message.
 
     For a stimulus that breaks a rule a bound checker guards: the assertion aborts the run.
+    message: one string, or a list of strings that must all be in the log.
     """
     runner, build_dir = _build(toplevel, parameters, tag, extra_sources, True)
-    log_file = build_dir / "expect_failure.log"
+    return _expect_failure(runner, build_dir, toplevel, test_module, message, seed, testcase,
+                           extra_env, build_dir / "expect_failure.log")
+
+
+def run_expect_failures(toplevel, test_module, cases, parameters=None, tag="", seed=1,
+                        extra_sources=(), extra_env=None):
+    """One build with the checkers, then one simulation per cocotb test named in cases
+    ({test name: message or list of messages}); each must fail with its messages in its log."""
+    runner, build_dir = _build(toplevel, parameters, tag, extra_sources, True)
+    return {name: _expect_failure(runner, build_dir, toplevel, test_module, message, seed,
+                                  [name], extra_env, build_dir / f"expect_failure_{name}.log")
+            for name, message in cases.items()}
+
+
+def _expect_failure(runner, build_dir, toplevel, test_module, message, seed, testcase,
+                    extra_env, log_file):
+    messages = [message] if isinstance(message, str) else list(message)
     failed = False
     try:
         results = _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env,
@@ -89,6 +122,8 @@ def run_expect_failure(toplevel, test_module, message, parameters=None, tag="", 
     except (SystemExit, RuntimeError):
         failed = True
     log = log_file.read_text(errors="replace") if log_file.exists() else ""
-    assert failed, f"{test_module}: the run passed, but it must fail with {message!r}"
-    assert message in log, f"{test_module}: the run failed without {message!r}; see {log_file}"
+    assert failed, f"{test_module} {testcase}: the run passed, but it must fail with {messages}"
+    for text in messages:
+        assert text in log, \
+            f"{test_module} {testcase}: the run failed without {text!r}; see {log_file}"
     return log

@@ -1,14 +1,14 @@
 """Top-level cocotb tests of nibble_scrub against the cycle-by-cycle reference model.
 
-Every test starts from random flop values and random memory contents, compares every output in
-every cycle, and fails unless every read's grant-to-data latency is READ_LAT.
-"""
+Each test starts from random memory contents (the first of a simulation also from random flop
+values, later ones from the previous test's state through reset), compares every output in every
+cycle, and fails unless every read's grant-to-data latency is READ_LAT."""
 
 import cocotb
 
 from model import hsiao
 from model.top_model import PHASE_WRITEBACK, READ_LAT
-from top.tb_top_bench import Bench
+from top.tb_top_bench import Bench, ClockProbe
 
 
 def writeback_cycle(spec_cycle, frame_len):
@@ -88,8 +88,8 @@ async def random_traffic(dut, seed, cycles, sram_init, addr_picker):
     bench.rd.random_traffic(addr_picker(bench), gap_max=5)
     # scrub_en toggles now and then; queued write-backs must still drain.
     for start in range(300, cycles, 700):
-        bench.at(bench.bench_cycle + start, lambda b: setattr(b, "scrub_en", 0))
-        bench.at(bench.bench_cycle + start + 97, lambda b: setattr(b, "scrub_en", 1))
+        bench.at(bench.bench_cycle + start, lambda hooked: setattr(hooked, "scrub_en", 0))
+        bench.at(bench.bench_cycle + start + 97, lambda hooked: setattr(hooked, "scrub_en", 1))
     await bench.run(cycles)
     await bench.drain()
     raised_phases = {bench.phase_of(spec) for _, spec, _ in bench.rd.grants}
@@ -100,13 +100,16 @@ async def random_traffic(dut, seed, cycles, sram_init, addr_picker):
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random reads and writes raised at every phase, three fixed seeds; one seed starts from
-    power-up memory contents (random bits), so the sweep meets every kind of error."""
+    power-up memory contents (random bits), so the sweep meets every kind of error. The three
+    benches share one clock, which a probe checks for a steady period throughout."""
+    probe = ClockProbe(dut)
     for seed, init in ((1, "raw"), (2, "codewords"), (3, "codewords")):
         bench = await random_traffic(dut, seed, 2500, init, any_addr)
         bench.finish(f"random traffic seed {seed} ({init})")
         if init == "raw":
             assert bench.events("corr") and bench.events("uncorr"), \
                 "power-up contents should give corrections and uncorrectable words"
+    probe.check("random traffic")
 
 
 async def single_upset_by_read(bench, addr, bits):
@@ -218,8 +221,8 @@ async def test_upsets_mid_frame(dut):
         bench.sram.flip_at(bench.bench_cycle + offset, rng.choice(pool), bits)
     await bench.run(cycles)
     await bench.drain()
-    client_corr = [e for e in bench.events("corr") if not e[3]]
-    scrub_corr = [e for e in bench.events("corr") if e[3]]
+    client_corr = [event for event in bench.events("corr") if not event[3]]
+    scrub_corr = [event for event in bench.events("corr") if event[3]]
     assert client_corr and scrub_corr and bench.events("uncorr")
     bench.finish("upsets mid-frame")
 
@@ -325,7 +328,7 @@ async def test_out_of_range(dut):
     for addr in bad:
         gnt_cycle, gnt_spec, _ = grant_of(bench.wr, addr)
         assert bench.phase_of(gnt_spec) == 0
-        assert bench.log[[c for c, _, _ in bench.log].index(gnt_cycle + 1)][2]["wr_addr_err"]
+        assert bench.log[[cyc for cyc, _, _ in bench.log].index(gnt_cycle + 1)][2]["wr_addr_err"]
         gnt_cycle, gnt_spec, _ = grant_of(bench.rd, addr)
         assert bench.phase_of(gnt_spec) == 1
         _, data, corrected, uncorrectable, addr_err = response_at(bench, gnt_cycle + READ_LAT)

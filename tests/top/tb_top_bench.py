@@ -11,12 +11,14 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
+from cocotb.utils import get_sim_steps, get_sim_time
 
 from model import hsiao
 from model.sram import Sram
 from model.top_model import OUTPUTS, READ_LAT, TopModel
 
+CLOCK_PERIOD_NS = 20
 DEFAULT_PARAMS = {"DATA_W": 32, "DEPTH": 4096, "ADDR_W": 12, "FRAME_LEN": 4, "TMR_CTRL": 1}
 # Compared only while the qualifying output is expected high.
 QUALIFIED = {
@@ -34,6 +36,59 @@ def params():
     merged = dict(DEFAULT_PARAMS)
     merged.update(json.loads(os.environ.get("NS_TOP_PARAMS", "{}")))
     return merged
+
+
+_clock = {"task": None}
+
+
+def clock_running():
+    task = _clock["task"]
+    return task is not None and not task.done()
+
+
+async def start_clock(dut):
+    """Start clk unless it already runs in this cocotb test (the runner ends a test's tasks with
+    it). A new clock starts high on the period grid counted from time 0, so that no period, not
+    even across the boundary between two tests, is shorter than CLOCK_PERIOD_NS."""
+    if clock_running():
+        return
+    period = get_sim_steps(CLOCK_PERIOD_NS, "ns")
+    wait = (-get_sim_time("step")) % period
+    if wait:
+        await Timer(wait, "step")
+    _clock["task"] = Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+
+
+class ClockProbe:
+    """Records the time of every clk edge while it runs; check() fails unless every period is
+    CLOCK_PERIOD_NS with the clock high for half of it."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rises = []
+        self.falls = []
+        self.tasks = [cocotb.start_soon(self._watch(RisingEdge, self.rises)),
+                      cocotb.start_soon(self._watch(FallingEdge, self.falls))]
+
+    async def _watch(self, trigger, times):
+        while True:
+            await trigger(self.dut.clk)
+            times.append(get_sim_time("ns"))
+
+    def check(self, label):
+        for task in self.tasks:
+            task.cancel()
+        periods = [later - earlier for earlier, later in zip(self.rises, self.rises[1:])]
+        falls_after = [when for when in self.falls if when > self.rises[0]]
+        highs = [fall - rise for rise, fall in zip(self.rises, falls_after)]
+        assert len(self.rises) > 2 and highs, f"{label}: clk did not run"
+        self.dut._log.info("%s: clk %d rising edges from %s to %s ns, period %s..%s ns, "
+                           "high %s..%s ns", label, len(self.rises), self.rises[0],
+                           self.rises[-1], min(periods), max(periods), min(highs), max(highs))
+        assert set(periods) == {CLOCK_PERIOD_NS}, \
+            f"{label}: clk periods {sorted(set(periods))} ns, first odd one after " \
+            f"{next(self.rises[k] for k, gap in enumerate(periods) if gap != CLOCK_PERIOD_NS)} ns"
+        assert set(highs) == {CLOCK_PERIOD_NS / 2}, f"{label}: clk high times {sorted(set(highs))}"
 
 
 class Client:
@@ -116,12 +171,12 @@ class Bench:
 
     def __init__(self, dut, seed, sram_init="codewords"):
         self.dut = dut
-        self.p = params()
-        self.data_w = self.p["DATA_W"]
-        self.depth = self.p["DEPTH"]
-        self.addr_w = self.p["ADDR_W"]
-        self.frame_len = self.p["FRAME_LEN"]
-        self.tmr = self.p["TMR_CTRL"]
+        self.params = params()
+        self.data_w = self.params["DATA_W"]
+        self.depth = self.params["DEPTH"]
+        self.addr_w = self.params["ADDR_W"]
+        self.frame_len = self.params["FRAME_LEN"]
+        self.tmr = self.params["TMR_CTRL"]
         self.code_w = hsiao.code_width(self.data_w)
         self.rng = random.Random(seed)
         self.model = TopModel(self.data_w, self.depth, self.addr_w, self.frame_len, self.tmr)
@@ -150,13 +205,19 @@ class Bench:
 
     # ------------------------------------------------------------------ control
     async def start(self):
-        """Start the clock with reset low; comparisons begin once reset has reached every flop."""
+        """Reset low, clock running (started once per cocotb test); comparisons begin once reset
+        has reached every flop."""
+        if not clock_running():
+            # A real falling edge of rst_n before the first clock edge, whatever rst_n's random
+            # initial value: otherwise the flops could keep random values until that edge.
+            self.in_handles["rst_n"].value = 1
+            await Timer(1, "ns")
         self.in_handles["rst_n"].value = 0
         for name in ("wr_req", "rd_req", "wr_addr", "wr_data", "wr_inject", "rd_addr",
                      "mem_rdata"):
             self.in_handles[name].value = 0
         self.in_handles["scrub_en"].value = 1
-        cocotb.start_soon(Clock(self.dut.clk, 20, unit="ns").start())
+        await start_clock(self.dut)
         await RisingEdge(self.dut.clk)
         self.compare_on = True
         await self.reset(3)
@@ -187,7 +248,7 @@ class Bench:
         return spec_cycle % self.frame_len
 
     def spec_to_bench(self, spec_cycle):
-        """Bench cycle of a spec cycle after the current reset (valid once cycle 0 has been seen)."""
+        """Bench cycle of a spec cycle after the current reset (once cycle 0 has been seen)."""
         return self.cycle0_bench + spec_cycle
 
     # ------------------------------------------------------------------ one cycle

@@ -1,17 +1,16 @@
-"""Scrub and write-back hazard corner cases of nibble_scrub at the top level.
-
-Client writes landing between the read that found an error and its write-back, double errors
-in a word about to be overwritten, two corrections in one frame, queue overflow, and reset with
-a write-back pending plus an upset in one frame-counter replica.
-"""
+"""Scrub and write-back hazard corner cases of nibble_scrub at the top level: client writes
+between the read that found an error and its write-back, a double error in a word about to be
+overwritten, two corrections in one frame, queue overflow, and reset with a write-back pending
+plus upsets in one frame-counter replica."""
 
 import cocotb
 
 from model import hsiao
-from model.top_model import PHASE_WRITEBACK, READ_LAT
+from model.top_model import PHASE_WRITEBACK, READ_LAT, WB_QUEUE_DEPTH
 from top.tb_top_bench import Bench
 
 FRAME_TMR = "u_sched.u_frame_tmr.replica_q"
+QUEUE_TMR = "u_scrub_ctrl.u_queue_tmr.replica_q"
 
 
 def wb_pins(frame, frame_len, ahead=0):
@@ -40,6 +39,25 @@ def report(bench, name, spec):
     raise AssertionError(f"no {name} in spec cycle {spec}")
 
 
+def design_queue(bench):
+    """(valid, address) of every entry of every replica of the design's queue register, each
+    entry read as {valid, address} (the field order of the package's queue entry struct)."""
+    handle = bench.handle(QUEUE_TMR)
+    entry_w = 1 + bench.addr_w
+    width = WB_QUEUE_DEPTH * entry_w
+    replicas = 3 if bench.tmr else 1
+    assert len(handle) == replicas * width, f"queue register is {len(handle)} bits"
+    value = int(handle.value)
+    entries = []
+    for replica in range(replicas):
+        word = value >> (replica * width)
+        fields = [(word >> (entry * entry_w)) & ((1 << entry_w) - 1)
+                  for entry in range(WB_QUEUE_DEPTH)]
+        entries.append([(field >> bench.addr_w, field & ((1 << bench.addr_w) - 1))
+                        for field in fields])
+    return entries
+
+
 def corrupt(bench, addr, bits):
     good = bench.sram.words[addr]
     bench.sram.flip_now(addr, bits)
@@ -53,10 +71,10 @@ async def test_write_cancels_writeback(dut):
     still in the pipeline or already waiting in the queue; a write after the write-back does not."""
     bench = Bench(dut, seed=101)
     await bench.start()
-    fl = bench.frame_len
+    frame_len = bench.frame_len
     far = bench.depth - 200
     for case in ("scrub", "scrub_queued", "read", "read_queued", "scrub_after", "read_after"):
-        frame = bench.spec_cycle // fl + 8
+        frame = bench.spec_cycle // frame_len + 8
         since = bench.bench_cycle
         new_data = bench.rng.getrandbits(bench.data_w)
         queued = case.endswith("queued")
@@ -68,7 +86,7 @@ async def test_write_cancels_writeback(dut):
                 # A client correction in the same frame goes into the queue first.
                 ahead = far + frame % 50
                 corrupt(bench, ahead, [3])
-                bench.rd.push(addr=ahead, at=frame * fl + 1)
+                bench.rd.push(addr=ahead, at=frame * frame_len + 1)
         else:
             target = far + 60 + frame % 50
             if queued:
@@ -77,25 +95,25 @@ async def test_write_cancels_writeback(dut):
                 corrupt(bench, prev % bench.depth, [7])
                 older = far + 120 + frame % 50
                 corrupt(bench, older, [bench.code_w - 1])
-                bench.rd.push(addr=older, at=prev * fl + 1)
+                bench.rd.push(addr=older, at=prev * frame_len + 1)
             corrupt(bench, target, [bench.rng.randrange(bench.code_w)])
-            bench.rd.push(addr=target, at=frame * fl + 1)
+            bench.rd.push(addr=target, at=frame * frame_len + 1)
         slip = 1 if queued or after else 0
-        write_slot = (frame + 1 + slip) * fl
+        write_slot = (frame + 1 + slip) * frame_len
         bench.wr.push(addr=target, data=new_data, at=write_slot)
-        await run_to(bench, (frame + 4) * fl)
+        await run_to(bench, (frame + 4) * frame_len)
         writes = writes_to(bench, target, since)
         if after:
-            assert writes == [wb_pins(frame, fl), write_slot + 1], f"{case}: writes {writes}"
+            assert writes == [wb_pins(frame, frame_len), write_slot + 1], f"{case}: writes {writes}"
         else:
             assert writes == [write_slot + 1], f"{case}: writes {writes}, write-back not cancelled"
         assert bench.sram.words[target] == hsiao.encode(new_data, bench.data_w), case
         source = 1 if case.startswith("scrub") else 0
-        found = frame * fl + (2 if source else 1) + READ_LAT
+        found = frame * frame_len + (2 if source else 1) + READ_LAT
         got = report(bench, "corr_pulse", found)
         assert got["corr_addr"] == target and got["err_from_scrub"] == source, case
         if queued and case.startswith("scrub"):
-            assert writes_to(bench, ahead, since) == [wb_pins(frame, fl)], case
+            assert writes_to(bench, ahead, since) == [wb_pins(frame, frame_len)], case
     await bench.drain()
     bench.finish("write cancels write-back")
 
@@ -106,20 +124,20 @@ async def test_double_error_then_overwrite(dut):
     client read, never written back; the client's data lands and reads back clean."""
     bench = Bench(dut, seed=111)
     await bench.start()
-    fl = bench.frame_len
-    frame = bench.spec_cycle // fl + 10
+    frame_len = bench.frame_len
+    frame = bench.spec_cycle // frame_len + 10
     target = frame % bench.depth
     corrupt(bench, target, [1, bench.data_w + 2])
     since = bench.bench_cycle
     new_data = bench.rng.getrandbits(bench.data_w)
-    bench.rd.push(addr=target, at=frame * fl + 1)
-    bench.wr.push(addr=target, data=new_data, at=(frame + 1) * fl)
-    await run_to(bench, (frame + 3) * fl)
+    bench.rd.push(addr=target, at=frame * frame_len + 1)
+    bench.wr.push(addr=target, data=new_data, at=(frame + 1) * frame_len)
+    await run_to(bench, (frame + 3) * frame_len)
     bench.rd.push(addr=target)
     await bench.drain()
-    assert writes_to(bench, target, since) == [(frame + 1) * fl + 1]
-    client = report(bench, "uncorr_pulse", frame * fl + 1 + READ_LAT)
-    scrub = report(bench, "uncorr_pulse", frame * fl + 2 + READ_LAT)
+    assert writes_to(bench, target, since) == [(frame + 1) * frame_len + 1]
+    client = report(bench, "uncorr_pulse", frame * frame_len + 1 + READ_LAT)
+    scrub = report(bench, "uncorr_pulse", frame * frame_len + 2 + READ_LAT)
     assert (client["uncorr_addr"], client["err_from_scrub"]) == (target, 0)
     assert (scrub["uncorr_addr"], scrub["err_from_scrub"]) == (target, 1)
     last = bench.responses()[-1]
@@ -133,27 +151,27 @@ async def test_two_errors_one_frame(dut):
     cycles with the right source, write-backs in consecutive write-back slots, client first."""
     bench = Bench(dut, seed=121)
     await bench.start()
-    fl = bench.frame_len
+    frame_len = bench.frame_len
     for client_bits in ([5], [2, 11]):
-        frame = bench.spec_cycle // fl + 6
+        frame = bench.spec_cycle // frame_len + 6
         scrubbed = frame % bench.depth
         client_addr = bench.depth - 300 - frame % 100
         since = bench.bench_cycle
         good_scrub = corrupt(bench, scrubbed, [bench.data_w + 1])
         corrupt(bench, client_addr, client_bits)
-        bench.rd.push(addr=client_addr, at=frame * fl + 1)
-        await run_to(bench, (frame + 4) * fl)
+        bench.rd.push(addr=client_addr, at=frame * frame_len + 1)
+        await run_to(bench, (frame + 4) * frame_len)
         name = "corr_pulse" if len(client_bits) == 1 else "uncorr_pulse"
-        client = report(bench, name, frame * fl + 1 + READ_LAT)
+        client = report(bench, name, frame * frame_len + 1 + READ_LAT)
         assert client[name.replace("pulse", "addr")] == client_addr and not client["err_from_scrub"]
-        scrub = report(bench, "corr_pulse", frame * fl + 2 + READ_LAT)
+        scrub = report(bench, "corr_pulse", frame * frame_len + 2 + READ_LAT)
         assert scrub["corr_addr"] == scrubbed and scrub["err_from_scrub"]
         if len(client_bits) == 1:
-            assert writes_to(bench, client_addr, since) == [wb_pins(frame, fl)]
-            assert writes_to(bench, scrubbed, since) == [wb_pins(frame, fl, ahead=1)]
+            assert writes_to(bench, client_addr, since) == [wb_pins(frame, frame_len)]
+            assert writes_to(bench, scrubbed, since) == [wb_pins(frame, frame_len, ahead=1)]
         else:
             assert writes_to(bench, client_addr, since) == []
-            assert writes_to(bench, scrubbed, since) == [wb_pins(frame, fl)]
+            assert writes_to(bench, scrubbed, since) == [wb_pins(frame, frame_len)]
         assert bench.sram.words[scrubbed] == good_scrub
     await bench.drain()
     bench.finish("two errors in one frame")
@@ -165,8 +183,8 @@ async def test_queue_overflow(dut):
     queue: wb_drop pulses, dropped words keep their error, the others are corrected."""
     bench = Bench(dut, seed=131)
     await bench.start()
-    fl = bench.frame_len
-    first = bench.spec_cycle // fl + 4
+    frame_len = bench.frame_len
+    first = bench.spec_cycle // frame_len + 4
     frames = 8
     since = bench.bench_cycle
     good = {}
@@ -175,8 +193,8 @@ async def test_queue_overflow(dut):
         client_addr = bench.depth - 500 + frame % 200
         good[scrubbed] = corrupt(bench, scrubbed, [frame % bench.code_w])
         good[client_addr] = corrupt(bench, client_addr, [(frame * 3) % bench.code_w])
-        bench.rd.push(addr=client_addr, at=frame * fl + 1)
-    await run_to(bench, (first + frames + 2 * frames) * fl)
+        bench.rd.push(addr=client_addr, at=frame * frame_len + 1)
+    await run_to(bench, (first + frames + 2 * frames) * frame_len)
     await bench.drain()
     drops = bench.pulses("wb_drop", since)
     assert drops, "no wb_drop although two corrections arrived every frame"
@@ -193,42 +211,54 @@ async def test_queue_overflow(dut):
 
 @cocotb.test()
 async def test_reset_pending_writeback_with_upset(dut):
-    """Reset in mid-frame with a write-back pending, plus upsets in one replica of the frame
-    counter before and after it, under traffic: the model's schedule and latencies hold, tmr_err
-    pulses once per upset, no stray memory write, and the next sweep corrects the word."""
+    """Reset in mid-frame with a write-back pending in the design's queue, plus upsets in one
+    replica of the frame counter before it, in the cycle in which reset releases, in cycle 0 and
+    later, under traffic: the model's schedule and latencies hold, tmr_err pulses once per upset,
+    the queue is empty after the reset, nothing writes the word until the next sweep's
+    write-back, and that write-back corrects it."""
     bench = Bench(dut, seed=141)
     if not bench.tmr:
         raise AssertionError("this test needs TMR_CTRL = 1")
     await bench.start()
-    fl = bench.frame_len
+    frame_len = bench.frame_len
     target = 30
     frame = target
     good = corrupt(bench, target, [bench.data_w - 1])
     # A client correction in the same frame goes first, so the scrub's write-back waits.
     ahead = bench.depth - 7
     corrupt(bench, ahead, [4])
-    bench.rd.push(addr=ahead, at=frame * fl + 1)
-    await run_to(bench, frame * fl + 2)
+    bench.rd.push(addr=ahead, at=frame * frame_len + 1)
+    await run_to(bench, frame * frame_len + 2)
     traffic = lambda rng: rng.randrange(bench.depth // 2, bench.depth - 8)  # noqa: E731
     bench.wr.random_traffic(traffic, gap_max=3)
     bench.rd.random_traffic(traffic, gap_max=3)
-    await run_to(bench, frame * fl + 6)
+    await run_to(bench, frame * frame_len + 6)
     bench.upset_at(bench.bench_cycle + 1, FRAME_TMR, 1, 2)
     await bench.run(1)
-    assert bench.queue_has(target), "the scrub correction is not pending"
+    assert bench.queue_has(target), "the scrub correction is not pending in the model"
     await bench.run(1)
+    # Precondition: the design holds the write-back too, in every replica, when reset comes.
+    queue = design_queue(bench)
+    assert all((1, target) in replica for replica in queue), f"design queue {queue}"
     reset_start = bench.bench_cycle + 1
     await bench.reset(2)
+    # The release cycle (rst_n high, phase FRAME_LEN-1 still held) and cycle 0.
+    bench.upset_at(bench.bench_cycle + 1, FRAME_TMR, 0, frame_len - 1)
+    bench.upset_at(bench.bench_cycle + 2, FRAME_TMR, 1, 1)
     await bench.run(2)
+    assert bench.spec_cycle == 0
+    queue = design_queue(bench)
+    assert not [valid for replica in queue for valid, _ in replica if valid], \
+        f"design queue after reset {queue}"
     bench.upset_at(bench.bench_cycle + 1, FRAME_TMR, 2, 0)
     bench.upset_at(bench.bench_cycle + 6, FRAME_TMR, 0, 3)
     assert writes_to(bench, target, reset_start) == []
-    await run_to(bench, (target + 3) * fl)
-    assert writes_to(bench, target, reset_start) == [wb_pins(target, fl)]
+    await run_to(bench, (target + 3) * frame_len)
+    assert writes_to(bench, target, reset_start) == [wb_pins(target, frame_len)]
     assert bench.sram.words[target] == good
     await bench.drain()
     tmr_pulses = bench.pulses("tmr_err", reset_start - 8)
-    assert len(tmr_pulses) == 3, f"tmr_err pulses {[cyc for cyc, _ in tmr_pulses]}"
+    assert len(tmr_pulses) == 5, f"tmr_err pulses {[cyc for cyc, _ in tmr_pulses]}"
     bench.finish("reset with pending write-back and frame-counter upset")
 
 

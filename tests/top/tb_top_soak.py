@@ -1,9 +1,8 @@
 """Long random soak, write-back hazard at every write slot, and scrub pause tests of nibble_scrub.
 
-Every test runs the shared top-level bench, so the model checks every output, memory command
-included, in every cycle; the checks here add the expectations of memory contents, report and
-sweep timing that the specification states.
-"""
+The shared top-level bench checks every output against the model in every cycle; these tests add
+the memory contents, report and sweep timing that the specification states. The first test of a
+simulation starts from random flop values, later ones from the previous test's state via reset."""
 
 import random
 
@@ -93,10 +92,10 @@ def in_range_or_beyond(bench):
 def next_scrub_pins(bench, addr, spec):
     """Spec cycle of the memory access of the first scrub read of addr at or after spec, with
     scrub_en high since reset: frame f reads address f mod DEPTH."""
-    fl = bench.frame_len
-    frame = max(0, (spec - PHASE_SCRUB - PINS_DELAY + fl - 1) // fl)
+    frame_len = bench.frame_len
+    frame = max(0, (spec - PHASE_SCRUB - PINS_DELAY + frame_len - 1) // frame_len)
     frame += (addr - frame) % bench.depth
-    return frame * fl + PHASE_SCRUB + PINS_DELAY
+    return frame * frame_len + PHASE_SCRUB + PINS_DELAY
 
 
 def latest_writeback_pins(bench, read_pins):
@@ -124,8 +123,8 @@ async def test_soak_busy(dut):
 async def soak(dut, seed, gap_max):
     bench = SoakBench(dut, seed=seed)
     await bench.start()
-    fl, depth, code_w = bench.frame_len, bench.depth, bench.code_w
-    period = depth * fl
+    frame_len, depth, code_w = bench.frame_len, bench.depth, bench.code_w
+    period = depth * frame_len
     pick = in_range_or_beyond(bench)
     bench.wr.random_traffic(pick, gap_max=gap_max)
     bench.rd.random_traffic(pick, gap_max=gap_max)
@@ -134,20 +133,21 @@ async def soak(dut, seed, gap_max):
     # One upset per word, at distinct words, at random cycles over both sweeps, but early enough
     # that the next scrub of the word and its write-back fall inside the run; flips land at the
     # start of their cycle, before that cycle's access.
-    end = 2 * period + 16 * fl
+    end = 2 * period + 16 * frame_len
     num_upsets = max(64, depth // 6)
     upsets = []
     for addr in rng.sample(range(depth), num_upsets):
         spec = rng.randrange(8, 2 * period)
-        while latest_writeback_pins(bench, next_scrub_pins(bench, addr, spec)) > end - 8 * fl:
+        while (latest_writeback_pins(bench, next_scrub_pins(bench, addr, spec))
+               > end - 8 * frame_len):
             spec = rng.randrange(8, 2 * period)
         bits = rng.sample(range(code_w), 2 if rng.random() < 0.2 else 1)
         bench.sram.flip_at(bench.spec_to_bench(spec), addr, bits)
         upsets.append({"addr": addr, "spec": spec, "bits": sorted(bits)})
-    singles = [u for u in upsets if len(u["bits"]) == 1]
-    doubles = [u for u in upsets if len(u["bits"]) == 2]
-    assert any(u["bits"][0] >= bench.data_w for u in singles), "no check-bit upset drawn"
-    assert any(u["bits"][0] < bench.data_w for u in singles), "no data-bit upset drawn"
+    singles = [upset for upset in upsets if len(upset["bits"]) == 1]
+    doubles = [upset for upset in upsets if len(upset["bits"]) == 2]
+    assert any(upset["bits"][0] >= bench.data_w for upset in singles), "no check-bit upset drawn"
+    assert any(upset["bits"][0] < bench.data_w for upset in singles), "no data-bit upset drawn"
 
     await bench.run(end - bench.spec_cycle)
     await bench.drain()
@@ -163,10 +163,10 @@ async def soak(dut, seed, gap_max):
               "double overwritten": 0, "double still present": 0}
     for upset in upsets:
         addr, spec = upset["addr"], upset["spec"]
-        client_after = sorted(p for p in writes_by_addr.get(addr, []) if p >= spec)
+        client_after = sorted(pins for pins in writes_by_addr.get(addr, []) if pins >= spec)
         all_after = bench.memory_writes(addr, spec)
-        writebacks = [p for p in all_after if p not in client_after]
-        reports = [r for r in bench.reports if r[2] == addr and r[0] > spec]
+        writebacks = [pins for pins in all_after if pins not in client_after]
+        reports = [entry for entry in bench.reports if entry[2] == addr and entry[0] > spec]
         scrub_pins = next_scrub_pins(bench, addr, spec)
         first_client = client_after[0] if client_after else None
         if len(upset["bits"]) == 1:
@@ -184,12 +184,13 @@ async def soak(dut, seed, gap_max):
                 assert writebacks and writebacks[0] <= deadline, \
                     (f"single-bit upset {upset}: write-backs {writebacks}, client writes "
                      f"{client_after}, none by cycle {deadline}")
-                corr = [r for r in reports if r[1] == "corr" and r[0] <= writebacks[0]]
+                corr = [entry for entry in reports
+                        if entry[1] == "corr" and entry[0] <= writebacks[0]]
                 assert corr, f"single-bit upset {upset} written back without a corr report"
                 counts["corrected"] += 1
                 counts["by scrub" if corr[0][3] else "by client read"] += 1
                 counts["written back"] += 1
-            assert not [r for r in reports if r[1] == "uncorr"], \
+            assert not [entry for entry in reports if entry[1] == "uncorr"], \
                 f"single-bit upset {upset} reported uncorrectable"
         else:
             assert not writebacks, f"double-bit upset {upset} written back at {writebacks}"
@@ -206,12 +207,13 @@ async def soak(dut, seed, gap_max):
                 counts["double still present"] += 1
             else:
                 counts["double overwritten"] += 1
-            assert not [r for r in reports if r[1] == "corr"], \
+            assert not [entry for entry in reports if entry[1] == "corr"], \
                 f"double-bit upset {upset} reported corrected"
 
     # Whole memory: every word is the code of its data, but for the double errors left in it.
-    present = {u["addr"]: u["bits"] for u in doubles
-               if not [p for p in writes_by_addr.get(u["addr"], []) if p >= u["spec"]]}
+    present = {upset["addr"]: upset["bits"] for upset in doubles
+               if not [pins for pins in writes_by_addr.get(upset["addr"], [])
+                       if pins >= upset["spec"]]}
     mismatches = []
     written = bench.expected_all(last_spec + 1)
     for addr in range(depth):
@@ -227,13 +229,13 @@ async def soak(dut, seed, gap_max):
     dut._log.info("soak seed %d: %d cycles, %d client writes, %d client reads, %d upsets injected "
                   "(%d single: %d in data, %d in check bits; %d double)",
                   seed, last_spec, len(bench.wr.grants), len(bench.rd.grants), len(upsets),
-                  len(singles), sum(1 for u in singles if u["bits"][0] < bench.data_w),
-                  sum(1 for u in singles if u["bits"][0] >= bench.data_w), len(doubles))
+                  len(singles), sum(1 for upset in singles if upset["bits"][0] < bench.data_w),
+                  sum(1 for upset in singles if upset["bits"][0] >= bench.data_w), len(doubles))
     dut._log.info("soak seed %d: %s", seed,
                   ", ".join(f"{name} {value}" for name, value in counts.items()))
     assert counts["corrected"] > 0 and counts["uncorrectable reported"] > 0
     assert counts["by scrub"] > 0 and counts["by client read"] > 0 and counts["overwritten"] > 0
-    assert any(u["spec"] >= period for u in upsets), "no upset in the second sweep"
+    assert any(upset["spec"] >= period for upset in upsets), "no upset in the second sweep"
     bench.finish(f"soak seed {seed}")
 
 
@@ -248,24 +250,24 @@ async def hazard_case(bench, source, ahead, slot_index, rng, far):
     """One single-bit error at address target found by a read of kind source in frame f, with
     ahead older entries queued before it, and a client write to target granted in the write slot
     of frame f + slot_index. Returns (cancelled, writes, expected writes)."""
-    fl, depth = bench.frame_len, bench.depth
-    frame = bench.spec_cycle // fl + 8
+    frame_len, depth = bench.frame_len, bench.depth
+    frame = bench.spec_cycle // frame_len + 8
     since = bench.spec_cycle
     data_w, code_w = bench.data_w, bench.code_w
-    flip_spec = frame * fl + 2            # after a write in frame f, before either read of it
+    flip_spec = frame * frame_len + 2    # after a write in frame f, before either read of it
     others = []
     if source == "scrub":
         target = frame % depth
-        read_pins = frame * fl + PHASE_SCRUB + PINS_DELAY
+        read_pins = frame * frame_len + PHASE_SCRUB + PINS_DELAY
         if ahead:
             # A client correction in the same frame enters the queue first.
             older = far + frame % 64
             bench.sram.flip_now(older, [rng.randrange(code_w)])
-            bench.rd.push(addr=older, at=raise_cycle(rng, frame * fl + 1, fl))
-            others.append((older, (frame + 1) * fl + PHASE_WRITEBACK + PINS_DELAY))
+            bench.rd.push(addr=older, at=raise_cycle(rng, frame * frame_len + 1, frame_len))
+            others.append((older, (frame + 1) * frame_len + PHASE_WRITEBACK + PINS_DELAY))
     else:
         target = far + 100 + frame % 64
-        read_pins = frame * fl + 1 + PINS_DELAY
+        read_pins = frame * frame_len + 1 + PINS_DELAY
         if ahead:
             # Two corrections of the frame before: one issues in frame f's write-back slot, the
             # other waits ahead of this one.
@@ -273,20 +275,20 @@ async def hazard_case(bench, source, ahead, slot_index, rng, far):
             older = far + 200 + frame % 64
             bench.sram.flip_now(prev % depth, [rng.randrange(code_w)])
             bench.sram.flip_now(older, [rng.randrange(code_w)])
-            bench.rd.push(addr=older, at=raise_cycle(rng, prev * fl + 1, fl))
-            others.append((older, frame * fl + PHASE_WRITEBACK + PINS_DELAY))
-            others.append((prev % depth, (frame + 1) * fl + PHASE_WRITEBACK + PINS_DELAY))
-        bench.rd.push(addr=target, at=raise_cycle(rng, frame * fl + 1, fl))
+            bench.rd.push(addr=older, at=raise_cycle(rng, prev * frame_len + 1, frame_len))
+            others.append((older, frame * frame_len + PHASE_WRITEBACK + PINS_DELAY))
+            others.append((prev % depth, (frame + 1) * frame_len + PHASE_WRITEBACK + PINS_DELAY))
+        bench.rd.push(addr=target, at=raise_cycle(rng, frame * frame_len + 1, frame_len))
     bit = rng.randrange(code_w)
     bench.sram.flip_at(bench.spec_to_bench(flip_spec), target, [bit])
-    write_slot = (frame + slot_index) * fl
+    write_slot = (frame + slot_index) * frame_len
     write_pins = write_slot + PINS_DELAY
     new_data = rng.getrandbits(data_w)
-    bench.wr.push(addr=target, data=new_data, at=raise_cycle(rng, write_slot, fl))
-    wb_pins = (frame + 1 + ahead) * fl + PHASE_WRITEBACK + PINS_DELAY
+    bench.wr.push(addr=target, data=new_data, at=raise_cycle(rng, write_slot, frame_len))
+    wb_pins = (frame + 1 + ahead) * frame_len + PHASE_WRITEBACK + PINS_DELAY
     cancelled = read_pins < write_pins < wb_pins
     expected = sorted([write_pins] + ([] if cancelled else [wb_pins]))
-    await bench.run(max(wb_pins, write_pins) + 2 * fl - bench.spec_cycle)
+    await bench.run(max(wb_pins, write_pins) + 2 * frame_len - bench.spec_cycle)
 
     writes = bench.memory_writes(target, since)
     label = (f"{source} read, {ahead} ahead, write slot of frame f+{slot_index}, bit {bit}: "
@@ -339,50 +341,52 @@ async def test_scrub_pause(dut):
     address, and sweep_done comes DEPTH scrub-enabled frames after the previous one."""
     bench = SoakBench(dut, seed=221)
     await bench.start()
-    fl, depth = bench.frame_len, bench.depth
+    frame_len, depth = bench.frame_len, bench.depth
     rng = random.Random(2211)
-    low_traffic = lambda r: r.randrange(depth // 2, depth - 16)  # noqa: E731
+    low_traffic = lambda rng: rng.randrange(depth // 2, depth - 16)  # noqa: E731
     bench.wr.random_traffic(low_traffic, gap_max=24)
     bench.rd.random_traffic(low_traffic, gap_max=24)
 
     # Spec cycles with scrub_en low: two pauses, starting and ending at random phases.
     first_frame = depth + depth // 8 + rng.randrange(16)
-    pause1 = (first_frame * fl + PHASE_SCRUB + 1, first_frame * fl + 37 * fl + rng.randrange(fl))
-    start2 = pause1[1] + 200 * fl + rng.randrange(fl)
-    pause2 = (start2, start2 + 11 * fl + rng.randrange(fl))
+    pause1 = (first_frame * frame_len + PHASE_SCRUB + 1,
+              (first_frame + 37) * frame_len + rng.randrange(frame_len))
+    start2 = pause1[1] + 200 * frame_len + rng.randrange(frame_len)
+    pause2 = (start2, start2 + 11 * frame_len + rng.randrange(frame_len))
     pauses = (pause1, pause2)
 
     def scrub_en_at(spec):
         return int(not any(low <= spec < high for low, high in pauses))
 
     for low, high in pauses:
-        bench.at(bench.spec_to_bench(low), lambda b: setattr(b, "scrub_en", 0))
-        bench.at(bench.spec_to_bench(high), lambda b: setattr(b, "scrub_en", 1))
+        bench.at(bench.spec_to_bench(low), lambda hooked: setattr(hooked, "scrub_en", 0))
+        bench.at(bench.spec_to_bench(high), lambda hooked: setattr(hooked, "scrub_en", 1))
 
     # Two corrections pending when the first pause starts (a client read and the scrub read of
     # frame first_frame), and one found by a client read during the pause.
     target = first_frame % depth
     client_addr = 7
     pause_addr = 9
-    bench.sram.flip_at(bench.spec_to_bench(first_frame * fl), target, [bench.data_w + 2])
-    bench.sram.flip_at(bench.spec_to_bench(first_frame * fl), client_addr, [3])
-    bench.rd.push(addr=client_addr, at=first_frame * fl + 1)
+    bench.sram.flip_at(bench.spec_to_bench(first_frame * frame_len), target, [bench.data_w + 2])
+    bench.sram.flip_at(bench.spec_to_bench(first_frame * frame_len), client_addr, [3])
+    bench.rd.push(addr=client_addr, at=first_frame * frame_len + 1)
     pause_read_frame = first_frame + 10
-    bench.sram.flip_at(bench.spec_to_bench(pause_read_frame * fl), pause_addr, [bench.data_w - 1])
-    bench.rd.push(addr=pause_addr, at=pause_read_frame * fl + 1)
+    bench.sram.flip_at(bench.spec_to_bench(pause_read_frame * frame_len), pause_addr,
+                       [bench.data_w - 1])
+    bench.rd.push(addr=pause_addr, at=pause_read_frame * frame_len + 1)
 
     # Independent expectation: scrub slots with scrub_en high read the pointer in order.
-    enabled_slots = [spec for spec in range(0, pause2[1] + depth * fl + 8 * fl)
-                     if spec % fl == PHASE_SCRUB and scrub_en_at(spec)]
-    expected_dones = [enabled_slots[k * depth - 1] + READ_LAT for k in (1, 2)]
-    end = expected_dones[1] + 4 * fl
+    enabled_slots = [spec for spec in range(0, pause2[1] + depth * frame_len + 8 * frame_len)
+                     if spec % frame_len == PHASE_SCRUB and scrub_en_at(spec)]
+    expected_dones = [enabled_slots[sweep * depth - 1] + READ_LAT for sweep in (1, 2)]
+    end = expected_dones[1] + 4 * frame_len
     await bench.run(end - bench.spec_cycle)
     await bench.drain()
 
     # The queue drained while paused, in the specified slots.
-    wb = lambda frame: frame * fl + PHASE_WRITEBACK + PINS_DELAY  # noqa: E731
-    assert bench.memory_writes(client_addr, pause1[0] - 4 * fl)[:1] == [wb(first_frame + 1)]
-    assert bench.memory_writes(target, pause1[0] - 4 * fl)[:1] == [wb(first_frame + 2)]
+    wb = lambda frame: frame * frame_len + PHASE_WRITEBACK + PINS_DELAY  # noqa: E731
+    assert bench.memory_writes(client_addr, pause1[0] - 4 * frame_len)[:1] == [wb(first_frame + 1)]
+    assert bench.memory_writes(target, pause1[0] - 4 * frame_len)[:1] == [wb(first_frame + 2)]
     assert bench.memory_writes(pause_addr, pause1[0])[:1] == [wb(pause_read_frame + 1)]
     for addr in (client_addr, target, pause_addr):
         clean = bench.encode(bench.expected_data(addr, bench.spec_cycle))
@@ -394,10 +398,10 @@ async def test_scrub_pause(dut):
     # No scrub read while paused; the sweep resumes at the address after the last one read.
     reads = bench.scrub_reads(since_spec=0)
     for low, high in pauses:
-        inside = [r for r in reads if low <= r[0] - PINS_DELAY < high]
+        inside = [read for read in reads if low <= read[0] - PINS_DELAY < high]
         assert not inside, f"scrub reads while scrub_en was low: {inside[:4]}"
-        before = [r for r in reads if r[0] - PINS_DELAY < low][-1]
-        after = [r for r in reads if r[0] - PINS_DELAY >= high][0]
+        before = [read for read in reads if read[0] - PINS_DELAY < low][-1]
+        after = [read for read in reads if read[0] - PINS_DELAY >= high][0]
         assert after[1] == (before[1] + 1) % depth, \
             f"pointer moved across the pause: {before} then {after}"
     addresses = [addr for _, addr in reads]
@@ -407,12 +411,12 @@ async def test_scrub_pause(dut):
                                            if slot + PINS_DELAY <= bench.spec_cycle]
 
     paused_frames = sum(1 for spec in range(expected_dones[0], expected_dones[1])
-                        if spec % fl == PHASE_SCRUB and not scrub_en_at(spec))
+                        if spec % frame_len == PHASE_SCRUB and not scrub_en_at(spec))
     dut._log.info("scrub pause: sweep_done in cycles %s (expected %s), %d paused scrub slots, "
                   "gap %d = %d x %d + %d x %d", bench.sweep_dones, expected_dones, paused_frames,
                   bench.sweep_dones[1] - bench.sweep_dones[0] if len(bench.sweep_dones) > 1
-                  else -1, depth, fl, paused_frames, fl)
+                  else -1, depth, frame_len, paused_frames, frame_len)
     assert bench.sweep_dones == expected_dones, \
         f"sweep_done in {bench.sweep_dones}, expected {expected_dones}"
-    assert expected_dones[1] - expected_dones[0] == (depth + paused_frames) * fl
+    assert expected_dones[1] - expected_dones[0] == (depth + paused_frames) * frame_len
     bench.finish("scrub pause")

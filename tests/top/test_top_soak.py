@@ -15,15 +15,16 @@ def env(parameters):
 
 
 def test_soak_default():
-    sim.run("nibble_scrub", MODULE, parameters=DEFAULTS, tag="soak_default_long",
+    sim.run("nibble_scrub", MODULE, parameters=DEFAULTS, tag="soak_default_long", seed=7,
             extra_env=env(DEFAULTS), testcase=["test_soak", "test_soak_busy"])
 
 
 def test_hazard_scrub_pause_default():
-    sim.run("nibble_scrub", MODULE, parameters=DEFAULTS, tag="soak_default_short",
+    sim.run("nibble_scrub", MODULE, parameters=DEFAULTS, tag="soak_default_short", seed=8,
             extra_env=env(DEFAULTS), testcase=["test_hazard_every_write_slot", "test_scrub_pause"])
 
 
 def test_hazard_scrub_pause_small():
-    sim.run("nibble_scrub", MODULE, parameters=SMALL, tag="soak_small", extra_env=env(SMALL),
+    sim.run("nibble_scrub", MODULE, parameters=SMALL, tag="soak_small", seed=9,
+            extra_env=env(SMALL),
             testcase=["test_soak", "test_hazard_every_write_slot", "test_scrub_pause"])
