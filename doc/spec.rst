@@ -164,7 +164,8 @@ Construction rule
   candidates of the least cost are considered further.
 * For each of those, work out the row loads as if it were taken, and the
   set of rows whose load would then be the smallest. Its spare count is the
-  number of other candidates whose every 1 lies in that set of rows.
+  number of other candidates, of any cost, whose every 1 lies in that set of
+  rows.
 * Take the candidate with the largest spare count; on a tie, the smallest
   pattern. Mark it used and add it to the row loads.
 
