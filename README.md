@@ -68,7 +68,37 @@ constant function at `DATA_W` 64; the Makefile and flow settings pass it.
 | single errors corrected, double errors detected, on the model | all | all (39 + 741 patterns at `DATA_W` 32; also 8, 16, 64) | `make test` (`tests/model/test_hsiao_model.py`) |
 | TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 9 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
 
+## Layout run
+
+`make pnr` is a release check and is not part of CI. It was run once on the
+RTL of this revision (OpenROAD flow, sky130hd, 20 ns clock, slow and fast
+corners, delays on every port as `flow/constraint.sdc` sets them): every net
+routed with no router DRC violation, worst setup slack +5.57 ns and worst
+hold slack +0.30 ns over both corners, 4,105 standard cells of which 664 are
+flops.
+
 ## Known issues
 
-- Coverage, formal proofs, mutation testing and the gate-level simulation of
-  the routed netlist are not built yet.
+- Not built yet: the coverage target (90 % of lines and branches, the test
+  plan's cover points), the SymbiYosys proofs of the key control properties,
+  and the 30-mutant table. CI runs lint, test and elab only.
+- Not done yet for a release: a top-level test on the synthesized netlist,
+  and the Icarus run of that netlist from unknown values through reset.
+- Every checker ignores the clock edge at simulation time 0
+  (`disable iff (... || $time == 0)`): with random initial values the
+  simulator can evaluate an edge there before any reset has reached the flops.
+- The correction pipeline's capture and syndrome registers load only for a
+  valid in-range token; that saves power but cannot be seen at the pipeline's
+  ports, so no test would notice if they loaded every cycle.
+- Upsets are injected as flop bit flips just after a clock edge. Only the
+  frame counter and sweep pointer have per-replica next-state logic; a
+  transient in the shared next-state logic of the other protected registers
+  is not outvoted (the specification's TMR section says which registers have
+  which).
+- The long random run never fills the write-back queue; queue overflow and
+  `wb_drop` are covered by the directed overflow test only.
+- Each top-level simulation starts from random flop values once; the later
+  cocotb tests in it start from the previous test's state and go through
+  reset.
+- CI took 2.5 minutes on 8 cores; on a 2-core machine the test stage will
+  take several times longer (not measured).
