@@ -47,7 +47,8 @@ make lint test elab
 ```
 
 `bash .ci/run` does exactly that, from a clean clone, with nothing taken from
-the caller's home folder.
+the caller's home folder. From a clean clone it took 2 min 14 s on 8 cores
+and 6 min 54 s held to 2 cores with `taskset`.
 
 | target | what it runs |
 |---|---|
@@ -100,5 +101,3 @@ flops.
 - Each top-level simulation starts from random flop values once; the later
   cocotb tests in it start from the previous test's state and go through
   reset.
-- CI took 2.5 minutes on 8 cores; on a 2-core machine the test stage will
-  take several times longer (not measured).
