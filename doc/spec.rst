@@ -254,10 +254,12 @@ Reset and cycle numbering
 -------------------------
 
 During reset the frame counter holds phase ``FRAME_LEN-1``, so no grant can
-be given. At ``FRAME_LEN`` 4 the write-back strobe is high during reset; nothing
-issues from it, since the queue is held empty. **Cycle 0** begins at the first rising edge of ``clk`` at which
-``rst_n`` is sampled high; it is phase 0 (a write slot), and cycle n is
-phase ``n mod FRAME_LEN``. Frame f is cycles ``f*FRAME_LEN`` to
+be given. At ``FRAME_LEN`` 4 the write-back strobe is high during reset;
+nothing issues from it, since the queue is held empty.
+
+**Cycle 0** begins at the first rising edge of ``clk`` at which ``rst_n`` is
+sampled high; it is phase 0 (a write slot), and cycle n is phase
+``n mod FRAME_LEN``. Frame f is cycles ``f*FRAME_LEN`` to
 ``f*FRAME_LEN + FRAME_LEN - 1``. The sweep pointer is 0 in cycle 0.
 
 Timing at the defaults
