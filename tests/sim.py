@@ -26,7 +26,7 @@ def build_root():
     return Path(os.environ.get("NS_BUILD_DIR", REPO / "build")) / "sim"
 
 
-def _build(toplevel, parameters, tag, extra_sources, checkers, build_args=()):
+def _build(toplevel, parameters, tag, extra_sources, checkers):
     parameters = dict(parameters or {})
     key = f"{toplevel}-{sorted(parameters.items())}-{tag}-{checkers}"
     build_dir = build_root() / f"{toplevel}_{tag}_{hashlib.sha1(key.encode()).hexdigest()[:8]}"
@@ -38,7 +38,7 @@ def _build(toplevel, parameters, tag, extra_sources, checkers, build_args=()):
         hdl_toplevel=toplevel,
         parameters=parameters,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-Wno-fatal", "-CFLAGS", "-O1"] + list(build_args),
+                    "-Wno-fatal", "-CFLAGS", "-O1"],
         build_dir=build_dir,
         always=True,
     )
@@ -69,13 +69,13 @@ def tests_run(results):
 
 
 def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=(),
-        testcase=None, checkers=True, extra_env=None, build_args=()):
+        testcase=None, checkers=True, extra_env=None):
     """Build toplevel with parameters and run the cocotb module; fail unless every test passed.
 
     testcase: names of the cocotb tests to run; each must run exactly once, so a misspelled or
-    renamed name fails. build_args: extra Verilator options for this build only.
+    renamed name fails.
     """
-    runner, build_dir = _build(toplevel, parameters, tag, extra_sources, checkers, build_args)
+    runner, build_dir = _build(toplevel, parameters, tag, extra_sources, checkers)
     results = _test(runner, build_dir, toplevel, test_module, seed, testcase, extra_env)
     num_tests, num_failed = get_results(results)
     assert num_tests > 0, f"{test_module}: no cocotb test ran"
@@ -88,22 +88,13 @@ def run(toplevel, test_module, parameters=None, tag="", seed=1, extra_sources=()
     assert num_failed == 0, f"{test_module}: {num_failed} of {num_tests} cocotb tests failed"
 
 
-def run_expect_failure(toplevel, test_module, message, parameters=None, tag="", seed=1,
-                       extra_sources=(), testcase=None, extra_env=None):
-    """Build with the checkers and run; fail unless the run fails and its log holds message.
-
-    For a stimulus that breaks a rule a bound checker guards: the assertion aborts the run.
-    message: one string, or a list of strings that must all be in the log.
-    """
-    runner, build_dir = _build(toplevel, parameters, tag, extra_sources, True)
-    return _expect_failure(runner, build_dir, toplevel, test_module, message, seed, testcase,
-                           extra_env, build_dir / "expect_failure.log")
-
-
 def run_expect_failures(toplevel, test_module, cases, parameters=None, tag="", seed=1,
                         extra_sources=(), extra_env=None):
     """One build with the checkers, then one simulation per cocotb test named in cases
-    ({test name: message or list of messages}); each must fail with its messages in its log."""
+    ({test name: message or list of messages}); each must fail with its messages in its log.
+
+    For a stimulus that breaks a rule a bound checker guards: the assertion aborts the run.
+    """
     runner, build_dir = _build(toplevel, parameters, tag, extra_sources, True)
     return {name: _expect_failure(runner, build_dir, toplevel, test_module, message, seed,
                                   [name], extra_env, build_dir / f"expect_failure_{name}.log")
