@@ -38,8 +38,6 @@ module ns_mem_port
   } cmd_ctrl_t;
 
   localparam int unsigned NUM_REP = num_replicas(TMR_CTRL);
-  localparam int unsigned CMD_CTRL_W = 2 + ADDR_W;  // en, we and address
-  localparam int unsigned TOKEN_W = 4 + ADDR_W;  // valid, src_scrub, addr_err, wb_ok, address
 
   if (DATA_W < MIN_DATA_W || DATA_W > MAX_DATA_W) begin : gen_data_w_check
     $fatal(1, "ns_mem_port: DATA_W must be 8 to 64");
@@ -99,7 +97,7 @@ module ns_mem_port
   end
 
   ns_tmr_reg #(
-      .WIDTH      (CMD_CTRL_W),
+      .WIDTH      ($bits(cmd_ctrl_t)),
       .TMR_CTRL   (TMR_CTRL),
       .RESET_VALUE('0)
   ) u_cmd_tmr (
@@ -126,7 +124,7 @@ module ns_mem_port
   end
 
   ns_tmr_reg #(
-      .WIDTH      (TOKEN_W),
+      .WIDTH      ($bits(token_t)),
       .TMR_CTRL   (TMR_CTRL),
       .RESET_VALUE('0)
   ) u_token_tmr (

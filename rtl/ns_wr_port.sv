@@ -30,7 +30,6 @@ module ns_wr_port
   typedef ns_types#(DATA_W, ADDR_W)::snoop_t snoop_t;
 
   localparam int unsigned NUM_REP = num_replicas(TMR_CTRL);
-  localparam int unsigned SNOOP_W = 1 + ADDR_W;  // valid and address
 
   if (DATA_W < MIN_DATA_W || DATA_W > MAX_DATA_W) begin : gen_data_w_check
     $fatal(1, "ns_wr_port: DATA_W must be 8 to 64");
@@ -98,7 +97,7 @@ module ns_wr_port
   end
 
   ns_tmr_reg #(
-      .WIDTH      (SNOOP_W),
+      .WIDTH      ($bits(snoop_t)),
       .TMR_CTRL   (TMR_CTRL),
       .RESET_VALUE('0)
   ) u_snoop_tmr (
