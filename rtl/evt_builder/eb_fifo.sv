@@ -62,15 +62,19 @@ module eb_fifo
   end
 
   // Full and empty from the pointers at the start of the cycle: a push into
-  // a full FIFO waits even if a word leaves in the same cycle. The guards
-  // keep an illegal request from corrupting the pointers.
+  // a full FIFO waits even if a word leaves in the same cycle. The packer's
+  // push depends on the full flag, so the flag has a process of its own.
   always_comb begin
     count            = ptr_q.wr - ptr_q.rd;
     fifo_pack_full_f = (count >= DEPTH_COUNT);
-    write            = pack_fifo_push_p && !fifo_pack_full_f;
-    read             = ring_fifo_pop_w && (count != '0);
-    ptr_next.wr      = write ? ptr_q.wr + COUNT_W'(1) : ptr_q.wr;
-    ptr_next.rd      = read ? ptr_q.rd + COUNT_W'(1) : ptr_q.rd;
+  end
+
+  // The guards keep an illegal request from corrupting the pointers.
+  always_comb begin
+    write       = pack_fifo_push_p && !fifo_pack_full_f;
+    read        = ring_fifo_pop_w && (count != '0);
+    ptr_next.wr = write ? ptr_q.wr + COUNT_W'(1) : ptr_q.wr;
+    ptr_next.rd = read ? ptr_q.rd + COUNT_W'(1) : ptr_q.rd;
   end
 
   eb_fifo_mem #(
