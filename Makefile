@@ -147,7 +147,7 @@ mutants:
 # Merges what the test run wrote, so the suite runs once: `make test coverage`
 # (or `make coverage`) runs every test once; coverage-<block> runs that block's.
 run_coverage = $(PYTHON) flow/coverage.py --sim-dir $(BUILD_ABS)/sim \
-	  --file-list $($(1)_RTL) --out $(BUILD_ABS)/coverage/$(1) \
+	  --file-list $($(1)_RTL) --chk-list $($(1)_CHK) --out $(BUILD_ABS)/coverage/$(1) \
 	  --min-line $(COVERAGE_MIN_LINE) --min-branch $(COVERAGE_MIN_BRANCH)
 
 coverage: test

@@ -1,6 +1,7 @@
-"""Merges one block's coverage data from the last test run with verilator_coverage, writes the
-merged data and its lcov info, and fails unless line and branch coverage reach their thresholds
-and every cover property was hit at least once."""
+"""Merges one block's coverage data from the last test run with verilator_coverage, keeps the
+points of the block's own design and checker files (a test that builds the block beside another
+block records both), writes the merged data and its lcov info, and fails unless line and branch
+coverage reach their thresholds and every cover property was hit at least once."""
 
 import argparse
 import re
@@ -33,6 +34,27 @@ def records(path):
     return points
 
 
+def listed_files(file_list):
+    """Repository-relative paths that a file list names, comments and blank lines left out."""
+    lines = Path(file_list).read_text().splitlines()
+    return {line.strip() for line in lines if line.strip() and not line.startswith("#")}
+
+
+def write_block_points(merged, block_files, out):
+    """Writes the points of merged whose source file is one of block_files; fails if none is."""
+    lines = merged.read_text(errors="replace").splitlines()
+    kept = [lines[0]]
+    for line in lines[1:]:
+        fields = dict(item.split(VALUE_SEP, 1)
+                      for item in RECORD.match(line).group(1).split(FIELD_SEP) if item)
+        if any(fields.get("f", "").endswith("/" + name) or fields.get("f") == name
+               for name in block_files):
+            kept.append(line)
+    if len(kept) == 1:
+        sys.exit(f"coverage: {merged}: no points in the block's files")
+    out.write_text("\n".join(kept) + "\n")
+
+
 def verilator_coverage(*args):
     result = subprocess.run(["verilator_coverage", *args], capture_output=True, text=True)
     if result.returncode != 0:
@@ -44,6 +66,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim-dir", type=Path, required=True, help="the simulations' build root")
     parser.add_argument("--file-list", required=True, help="the block's design file list")
+    parser.add_argument("--chk-list", required=True, help="the block's checker file list")
     parser.add_argument("--out", type=Path, required=True, help="folder for the merged results")
     parser.add_argument("--min-line", type=float, required=True, help="percent")
     parser.add_argument("--min-branch", type=float, required=True, help="percent")
@@ -57,7 +80,11 @@ def main():
         records(path)
     args.out.mkdir(parents=True, exist_ok=True)
     merged, user = args.out / "merged.dat", args.out / "cover_points.dat"
-    verilator_coverage("--write", str(merged), *map(str, inputs))
+    every_point = args.out / "all_builds.dat"
+    verilator_coverage("--write", str(every_point), *map(str, inputs))
+    records(every_point)
+    block_files = listed_files(args.file_list) | listed_files(args.chk_list)
+    write_block_points(every_point, block_files, merged)
     verilator_coverage("--write-info", str(args.out / "merged.info"), str(merged))
     summary = verilator_coverage("--report", "summary", str(merged))
     (args.out / "summary.txt").write_text(summary)
