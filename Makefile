@@ -89,12 +89,20 @@ evt_builder_default_PARAMS :=
 # non-power of two), a short FIFO, a ring that is not a power of two, no TMR.
 evt_builder_small_PARAMS := NUM_CH=5 PH_W=9 FIFO_DEPTH=8 BUF_DEPTH=100 ADDR_W=7 TMR_CTRL=0
 evt_builder_TMR := yes
-# The integration wrapper instantiates nibble_scrub as well, whose files the
-# bench lint rule does not read; its test compiles it with both blocks.
-evt_builder_TB_HDL := $(filter-out %/eb_scrub_system.sv,$(wildcard tests/evt_builder/hdl/*.sv))
+# The integration wrapper instantiates nibble_scrub as well: it is linted with
+# both blocks' design files, as its test compiles it.
+evt_builder_SYSTEM_HDL := tests/evt_builder/hdl/eb_scrub_system.sv
+evt_builder_SYSTEM_WITH := nibble_scrub
+evt_builder_TB_HDL := $(filter-out $(evt_builder_SYSTEM_HDL),$(wildcard tests/evt_builder/hdl/*.sv))
 
 # Files a block's lint reads: design, checkers and bench-side HDL.
-block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL)
+block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
+# A block's design and checker files followed by those of the block its
+# system wrapper adds, each file once and in list order (packages before
+# their users), as the wrapper's test compiles them.
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+system_lists = $($(1)_RTL) $($(1)_CHK) $($($(1)_SYSTEM_WITH)_RTL) $($($(1)_SYSTEM_WITH)_CHK)
+system_files = $(call uniq,$(shell grep -hv '^\#' $(call system_lists,$(1))))
 SV_FILES := $(sort $(foreach block,$(BLOCKS),$(call block_files,$(block))))
 
 .PHONY: all lint lint-verilator lint-slang lint-format test coverage elab formal mutants pnr gate clean
@@ -113,11 +121,15 @@ lint-verilator-%:
 	    $(addprefix -G,$($*_$(config)_PARAMS)) &&) true
 	$(foreach tb,$($*_TB_HDL),\
 	  verilator --lint-only -Wall -f $($*_RTL) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
+	$(foreach tb,$($*_SYSTEM_HDL),\
+	  verilator --lint-only -Wall $(call system_files,$*) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
 
 lint-slang-%:
 	$(foreach config,$($*_CONFIGS),\
 	  slang $(SLANG_LINT_FLAGS) -f $($*_RTL) -f $($*_CHK) --top $* \
 	    $(addprefix -G,$($*_$(config)_PARAMS)) &&) true
+	$(foreach tb,$($*_SYSTEM_HDL),\
+	  slang $(SLANG_LINT_FLAGS) $(call system_files,$*) $(tb) --top $(basename $(notdir $(tb))) &&) true
 
 lint-format:
 	@for file in $(SV_FILES); do \

@@ -1,5 +1,6 @@
-// Bench top: evt_builder as the event writer on nibble_scrub's write port (wr_inject tied
-// to zero); the SRAM pins, the read port and both blocks' outputs go to the bench.
+// Bench top: evt_builder as the event writer on nibble_scrub's write port (wr_inject,
+// init_req and count_clr tied to zero); the SRAM pins, the read port and both blocks'
+// outputs go to the bench.
 module eb_scrub_system
   import eb_pkg::*;
 #(
@@ -13,7 +14,10 @@ module eb_scrub_system
     parameter  int unsigned            DEPTH      = 4096,
     parameter  int unsigned            FRAME_LEN  = 4,
     localparam int unsigned            COUNT_W    = count_width(FIFO_DEPTH),
-    localparam int unsigned            CODE_W     = ns_pkg::code_width(WORD_W)
+    localparam int unsigned            CODE_W     = ns_pkg::code_width(WORD_W),
+    localparam int unsigned            CHECK_W    = ns_pkg::check_width(WORD_W),
+    localparam int unsigned            CORR_BIT_W = ns_pkg::corr_bit_width(WORD_W),
+    localparam int unsigned            NS_COUNT_W = 16
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -51,7 +55,14 @@ module eb_scrub_system
     output logic                               err_from_scrub,
     output logic                               sweep_done,
     output logic                               ns_tmr_err,
-    output logic                               wb_drop
+    output logic                               wb_drop,
+    output logic                               init_busy,
+    output logic                               init_done,
+    output logic  [  CORR_BIT_W-1:0]           corr_bit,
+    output logic  [     CHECK_W-1:0]           uncorr_syndrome,
+    output logic  [  NS_COUNT_W-1:0]           corr_count,
+    output logic  [  NS_COUNT_W-1:0]           uncorr_count,
+    output logic  [  NS_COUNT_W-1:0]           upset_count
 );
 
   evt_builder #(
@@ -84,7 +95,8 @@ module eb_scrub_system
       .DEPTH    (DEPTH),
       .ADDR_W   (ADDR_W),
       .FRAME_LEN(FRAME_LEN),
-      .TMR_CTRL (TMR_CTRL)
+      .TMR_CTRL (TMR_CTRL),
+      .COUNT_W  (NS_COUNT_W)
   ) u_nibble_scrub (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -115,7 +127,16 @@ module eb_scrub_system
       .err_from_scrub  (err_from_scrub),
       .sweep_done      (sweep_done),
       .tmr_err         (ns_tmr_err),
-      .wb_drop         (wb_drop)
+      .wb_drop         (wb_drop),
+      .init_req        (1'b0),
+      .init_busy       (init_busy),
+      .init_done       (init_done),
+      .corr_bit        (corr_bit),
+      .uncorr_syndrome (uncorr_syndrome),
+      .corr_count      (corr_count),
+      .uncorr_count    (uncorr_count),
+      .upset_count     (upset_count),
+      .count_clr       (1'b0)
   );
 
 endmodule
