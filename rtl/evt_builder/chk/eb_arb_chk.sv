@@ -4,7 +4,8 @@
 module eb_arb_chk
   import eb_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 16
+    parameter  int unsigned NUM_CH = 16,
+    localparam int unsigned RR_W   = $clog2(NUM_CH)
 ) (
     input logic                              clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
@@ -15,7 +16,16 @@ module eb_arb_chk
     input logic [    NUM_CH-1:0]             pack_all_drain_p,
     input logic [    NUM_CH-1:0]             arb_pack_grant_c,
     input logic [CH_FIELD_W-1:0]             arb_pack_channel_c,
-    input logic [    NUM_CH-1:0][NUM_CH-1:0] older_q
+    input logic [    NUM_CH-1:0][NUM_CH-1:0] older_q,
+    // The arbiter's own candidates, pick pool, channels of the pool at or
+    // after the pointer, the pointer and the replica disagreements, for the
+    // cover points.
+    input logic [    NUM_CH-1:0]             candidate,
+    input logic [    NUM_CH-1:0]             pool,
+    input logic [    NUM_CH-1:0]             upper,
+    input logic [      RR_W-1:0]             rr_q,
+    input logic                              age_mismatch,
+    input logic                              rr_mismatch
 );
 
   longint unsigned                  cycle_q;
@@ -111,6 +121,44 @@ module eb_arb_chk
   a_matrix_consistent :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) matrix_ok)
   else $error("eb_arb_chk: age matrix set both ways or on its diagonal");
+
+  // Cover points: several candidates of one capture cycle (round robin
+  // decides), candidates only below the pointer (the pick wraps), the
+  // pointer wrapping from the last channel to 0, an older capture below the
+  // pointer granted while a younger one at or after it waits (age before
+  // round robin), no candidate among full channels (a matrix only upsets in
+  // two replicas make, loaded by a test), and an upset in each register.
+  logic [NUM_CH-1:0] at_or_after_rr;
+
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CH); c++) begin
+      at_or_after_rr[c] = (RR_W'(c) >= rr_q);
+    end
+  end
+
+  c_same_cycle_candidates :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) $countones(candidate) > 1);
+
+  c_rr_pick_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pool != '0 && upper == '0);
+
+  c_rr_pointer_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pack_all_drain_p[NUM_CH-1]);
+
+  c_age_before_rr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (cap_arb_valid_c & ~candidate & at_or_after_rr) != '0 &&
+      (arb_pack_grant_c & ~at_or_after_rr) != '0);
+
+  c_no_candidate :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      cap_arb_valid_c != '0 && candidate == '0);
+
+  c_upset_age :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) age_mismatch);
+
+  c_upset_rr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) rr_mismatch);
 
 endmodule
 

@@ -18,7 +18,9 @@ module eb_capture_chk
     input logic     [NUM_CH-1:0]           cap_arb_valid_c,
     input logic     [NUM_CH-1:0]           cap_arb_load_c,
     input capture_t [NUM_CH-1:0]           cap_pack_entry_c,
-    input logic     [NUM_CH-1:0]           cap_pack_busy_c
+    input logic     [NUM_CH-1:0]           cap_pack_busy_c,
+    // Replica disagreement of the valid bits, for a cover point.
+    input logic                            cap_ring_tmr_err_q
 );
 
   logic     [NUM_CH-1:0] valid_ref_q;
@@ -70,6 +72,39 @@ module eb_capture_chk
         cap_arb_valid_c[c] |-> cap_pack_entry_c[c] == entry_ref_q[c])
     else $error("eb_capture_chk: channel %0d holds other than its hit's timestamp and height", c);
   end
+
+  // Cover points: a hit lost, a capture into the register drained in the
+  // same cycle, several hits lost in one cycle, every channel capturing in
+  // one cycle, strobes during reset, a reset with captures waiting, and an
+  // upset in a valid-bit replica.
+  int unsigned lost_in_cycle;
+
+  always_comb begin
+    lost_in_cycle = $countones(cap_pack_busy_c & ~pack_all_drain_p);
+  end
+
+  c_hit_lost :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (cap_pack_busy_c & ~pack_all_drain_p) != '0);
+
+  c_capture_on_drain :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (cap_pack_busy_c & pack_all_drain_p) != '0);
+
+  c_several_lost :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) lost_in_cycle > 1);
+
+  c_all_channels_capture :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) cap_arb_load_c == '1);
+
+  c_strobe_in_reset :
+  cover property (@(posedge clk) disable iff ($time == 0) !rst_n && hit_strobe != '0);
+
+  c_reset_captures_waiting :
+  cover property (@(posedge clk) disable iff ($time == 0) rst_n && cap_arb_valid_c != '0 ##1 !rst_n);
+
+  c_upset_valid :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) cap_ring_tmr_err_q);
 
 endmodule
 

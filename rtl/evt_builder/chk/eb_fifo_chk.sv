@@ -16,7 +16,11 @@ module eb_fifo_chk
     input logic                fifo_pack_full_f,
     input word_t               fifo_ring_head_f,
     input logic  [COUNT_W-1:0] fifo_ring_count_f,
-    input logic  [COUNT_W-1:0] fifo_hwm
+    input logic  [COUNT_W-1:0] fifo_hwm,
+    // Replica disagreement of the pointers and of the high-water mark, for
+    // the cover points.
+    input logic                ptr_mismatch,
+    input logic                hwm_mismatch
 );
 
   int unsigned count_q;
@@ -70,6 +74,31 @@ module eb_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       count_q != 0 |-> fifo_ring_head_f == words_q[head_q])
   else $error("eb_fifo_chk: head is not the oldest word");
+
+  // Cover points: the FIFO full, full while its head leaves (no push in
+  // that cycle), a push and a pop in one cycle, the high-water mark at
+  // FIFO_DEPTH, a reset with words in the FIFO, an upset in each register.
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) fifo_pack_full_f);
+
+  c_full_and_pop :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) fifo_pack_full_f && ring_fifo_pop_w);
+
+  c_push_and_pop :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pack_fifo_push_p && ring_fifo_pop_w && !fifo_pack_full_f);
+
+  c_hwm_full :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(fifo_hwm) == FIFO_DEPTH);
+
+  c_reset_fifo_words :
+  cover property (@(posedge clk) disable iff ($time == 0) rst_n && fifo_ring_count_f != '0 ##1 !rst_n);
+
+  c_upset_ptr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ptr_mismatch);
+
+  c_upset_hwm :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) hwm_mismatch);
 
 endmodule
 

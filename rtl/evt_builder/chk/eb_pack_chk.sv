@@ -5,7 +5,8 @@
 module eb_pack_chk
   import eb_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 16
+    parameter  int unsigned NUM_CH      = 16,
+    localparam int unsigned LOST_STEP_W = count_width(NUM_CH)
 ) (
     input logic                        clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
@@ -19,7 +20,16 @@ module eb_pack_chk
     input logic     [      NUM_CH-1:0] pack_all_drain_p,
     input logic                        pack_fifo_push_p,
     input word_t                       pack_fifo_word_p,
-    input logic     [LOST_TOTAL_W-1:0] lost_count
+    input logic     [LOST_TOTAL_W-1:0] lost_count,
+    // The packer's pending count as the rules use it, the sums its
+    // saturation reads, the losses of the last cycle and the replica
+    // disagreements, for the cover points.
+    input logic                        pending_any,
+    input logic     [        LOST_W:0] pending_sum,
+    input logic     [  LOST_TOTAL_W:0] total_sum,
+    input logic     [ LOST_STEP_W-1:0] lost_last,
+    input logic                        state_mismatch,
+    input logic                        total_mismatch
 );
 
   localparam longint unsigned LOST_MAX = (64'(1) << LOST_W) - 1;
@@ -166,6 +176,61 @@ module eb_pack_chk
   a_lost_total :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) longint'(lost_count) == total_q)
   else $error("eb_pack_chk: lost_count differs from the hits lost");
+
+  // Cover points: every word type pushed; an epoch word for a changed epoch
+  // and one after a status word; losses in the cycle of a status word and
+  // while a status word is open; a picked capture held by a full FIFO; the
+  // pending count and the lost-hit total saturating and a status word
+  // carrying the saturated count (reached from counts a test loads, since
+  // 2**26 losses take too long); a reset with a pending count; an upset in
+  // each register.
+  c_push_hit :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pack_fifo_push_p && kind == WORD_HIT);
+
+  c_push_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pack_fifo_push_p && kind == WORD_EPOCH);
+
+  c_push_status :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pack_fifo_push_p && kind == WORD_STATUS);
+
+  c_epoch_changed :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pack_fifo_push_p && kind == WORD_EPOCH && epoch_valid_q && seq_q == SEQ_NONE);
+
+  c_epoch_after_status :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pack_fifo_push_p && kind == WORD_EPOCH && seq_q == SEQ_AFTER_STATUS);
+
+  c_loss_in_status_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pack_fifo_push_p && kind == WORD_STATUS && lost_now != 0);
+
+  c_loss_while_status_open :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) lost_now != 0 && seq_q != SEQ_NONE);
+
+  c_push_held_full :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      arb_pack_grant_c != '0 && fifo_pack_full_f);
+
+  c_pending_saturates :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) lost_last != '0 && pending_sum[LOST_W]);
+
+  c_status_count_max :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pack_fifo_push_p && kind == WORD_STATUS && status_word.count == '1);
+
+  c_lost_total_saturates :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      lost_last != '0 && total_sum[LOST_TOTAL_W]);
+
+  c_reset_loss_pending :
+  cover property (@(posedge clk) disable iff ($time == 0) rst_n && pending_any ##1 !rst_n);
+
+  c_upset_state :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) state_mismatch);
+
+  c_upset_lost :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) total_mismatch);
 
 endmodule
 

@@ -16,7 +16,10 @@ module eb_top_chk
     input word_t              wr_data,
     input logic               wr_gnt,
     input logic  [ADDR_W-1:0] rd_ptr,
-    input logic  [ADDR_W-1:0] ring_wr_ptr
+    input logic  [ADDR_W-1:0] ring_wr_ptr,
+    // The timestamp and its replica disagreement, for the cover points.
+    input logic  [  TS_W-1:0] ts_cap_time_c,
+    input logic               ts_ring_tmr_err_q
 );
 
   localparam longint unsigned RING_WORDS = longint'(BUF_DEPTH);
@@ -126,6 +129,37 @@ module eb_top_chk
       longint'(ring_wr_ptr), prev_rd_q
   ))
   else $error("eb_top_chk: rd_ptr moved backward or past the write pointer");
+
+  // Cover points: every word type written; the timestamp at its last value
+  // before the 44-bit wrap; an upset in a timestamp replica; and a readout
+  // pointer moved backward or past the write pointer, sampled at the falling
+  // edge of the cycle of the move, since a_rd_ptr_forward fails at the next
+  // rising edge and stops the simulation, possibly before a cover of that
+  // edge counts.
+  logic rd_bad_move;
+
+  always_comb begin
+    rd_bad_move = prev_valid_q && prev_rd_in_ring && rd_in_ring &&
+        ring_dist(longint'(rd_ptr), prev_rd_q) > ring_dist(longint'(ring_wr_ptr), prev_rd_q);
+  end
+
+  c_write_hit :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) accepted && kind == WORD_HIT);
+
+  c_write_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) accepted && kind == WORD_EPOCH);
+
+  c_write_status :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) accepted && kind == WORD_STATUS);
+
+  c_timestamp_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ts_cap_time_c == '1);
+
+  c_upset_timestamp :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ts_ring_tmr_err_q);
+
+  c_rd_ptr_bad_move :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0) rd_bad_move);
 
 endmodule
 
