@@ -509,6 +509,132 @@ and its behavioural SRAM that decodes the buffer back into hits. The tests
 measure the sustained words per frame without loss and the worst strobe to
 ``wr_req`` latency against the bound above.
 
+Test plan and cover points
+==========================
+
+``make coverage-evt_builder`` runs the block's tests once, merges the
+coverage data of every simulation with ``verilator_coverage`` and fails
+below 90 % of the design's line points or 90 % of its branch points, or if
+a cover point below was never hit, exactly as for nibble_scrub (see the
+specification of nibble_scrub, "Test plan and cover points"): checkers carry
+no line or branch points, a point counts once per build it is elaborated
+under (the arbiter and packer unit benches, the block at both test
+configurations and near the timestamp rollover, and the block through
+nibble_scrub at two configurations), and a cover point counts as hit when
+any build hits it. The shared primitives ``ns_tmr_reg`` and
+``ns_majority`` are in the block's file list, so their points count here,
+including the instances inside nibble_scrub in the integration builds.
+Excluded, its region marked in the source with its reason: the constant
+functions of ``eb_pkg``, which no process calls.
+
+Cover points are ``cover property`` statements in the bound checkers of
+"Assertions", and in ``eb_ring_chk``, bound to ``eb_ring_writer``, which
+holds cover points only (the write-port rules are asserted by
+``eb_top_chk``). Each observes the design's own signals, in places with
+the checker's record of the sequence (status, epoch, hit) beside them.
+
+==============================  ================================  ==================================================
+feature or case                 tests                             cover points (checker)
+==============================  ================================  ==================================================
+strobe into a full register,    over-rate bursts, random          ``c_hit_lost``, ``c_several_lost`` (capture)
+not drained: hit lost           traffic, ring full
+drain and new capture in the    over-rate (one channel every      ``c_capture_on_drain`` (capture)
+same cycle                      cycle)
+every channel in one cycle      all channels in one cycle,        ``c_all_channels_capture`` (capture)
+                                burst on a full FIFO
+FIFO full                       burst on a full FIFO, ring full,  ``c_fifo_full``, ``c_full_and_pop``,
+                                over-rate                         ``c_hwm_full`` (fifo); ``c_push_held_full``
+                                                                  (pack)
+push and pop in one cycle       sustained rate, random traffic    ``c_push_and_pop`` (fifo)
+ring full, readout stalled      ring full, random traffic         ``c_ring_full`` (ring)
+``rd_ptr`` at or above          readout pointer out of the ring   ``c_rd_ptr_out_of_ring`` (ring)
+``BUF_DEPTH``                   (small configuration, checkers
+                                bound)
+grant held off; a new request   every block test; sustained rate  ``c_req_held``, ``c_back_to_back`` (ring)
+right after a grant
+``wr_gnt`` without ``wr_req``   bad grants                        ``c_gnt_without_req`` (ring)
+ring wraps; readout pointer     ring full, random traffic, ring   ``c_ring_wraps``, ``c_level_wraps`` (ring)
+above the write pointer         wrap through nibble_scrub
+every word type                 every word type (packer),         ``c_push_hit``, ``c_push_epoch``,
+                                single hits, over-rate            ``c_push_status`` (pack); ``c_write_hit``,
+                                                                  ``c_write_epoch``, ``c_write_status`` (top)
+epoch insertion: a new epoch,   epoch rollover, random            ``c_epoch_changed``, ``c_epoch_after_status``
+the epoch after a status word   insertion (packer), over-rate     (pack)
+status insertion: losses in     every word type (packer),         ``c_loss_in_status_cycle``,
+its cycle and while it is open  over-rate, pending count          ``c_loss_while_status_open`` (pack)
+                                saturates
+round robin among same-cycle    same-cycle round robin            ``c_same_cycle_candidates``,
+captures; pick below the        (arbiter), all channels in one    ``c_rr_pick_wraps`` (arb)
+pointer                         cycle
+round-robin pointer wraps       all channels in one cycle,        ``c_rr_pointer_wraps`` (arb)
+                                same-cycle round robin
+an older capture before a       oldest first (arbiter), random    ``c_age_before_rr`` (arb)
+younger one at the pointer      traffic
+no candidate among full         no-candidate fallback (arbiter)   ``c_no_candidate`` (arb)
+channels (forced)
+pending count saturates         pending count saturates (both     ``c_pending_saturates``, ``c_status_count_max``
+(forced)                        configurations), counts           (pack)
+                                saturate (packer, through
+                                nibble_scrub)
+``lost_count`` saturates        lost-hit total saturates (both    ``c_lost_total_saturates`` (pack)
+(forced)                        configurations), counts
+                                saturate (packer, through
+                                nibble_scrub), lost-count
+                                saturation without checkers
+timestamp wraps at ``2**44``    block near the rollover           ``c_timestamp_wraps`` (top)
+strobe during reset             every block test (strobes while   ``c_strobe_in_reset`` (capture)
+                                ``rst_n`` is low)
+reset with state pending        reset in operation, reset with    ``c_reset_captures_waiting`` (capture),
+                                state pending, random initial     ``c_reset_loss_pending`` (pack),
+                                state                             ``c_reset_fifo_words`` (fifo),
+                                                                  ``c_reset_req_pending`` (ring)
+upset in a triplicated          TMR upsets (block), replica       ``c_upset_timestamp`` (top), ``c_upset_valid``
+register                        upsets (arbiter, packer)          (capture), ``c_upset_age``, ``c_upset_rr``
+                                                                  (arb), ``c_upset_state``, ``c_upset_lost``
+                                                                  (pack), ``c_upset_ptr``, ``c_upset_hwm``
+                                                                  (fifo), ``c_upset_ring`` (ring)
+``rd_ptr`` moved backward or    readout pointer violations:       ``c_rd_ptr_bad_move`` (top)
+past the write pointer          each run must stop on
+                                ``a_rd_ptr_forward``
+==============================  ================================  ==================================================
+
+A reset "with X pending" has ``rst_n`` sampled high with X at one rising
+edge and low at the next. ``c_rd_ptr_bad_move`` is sampled at the falling
+edge of the cycle of the move, since the assertion that flags it stops the
+simulation at the next rising edge, as for nibble_scrub's dropped requests.
+
+Forced states. Three cover points take more than a test can run and are
+reached from a state the test loads: the pending count (``2**26`` losses)
+and the lost-hit total (``2**32``) are raised to a few below their limits
+in every replica, in the packer checker's own counts and in the model, in
+a cycle in which no word is pushed, and real losses then take them over
+the limit. ``c_no_candidate`` needs upsets in two replicas of the age
+matrix; the arbiter bench loads a matrix with no candidate into all three.
+
+The unprotected registers have no cover point, since their upset tests run
+without the checkers (which see the upset capture or FIFO word and would
+stop the run): an upset in a waiting capture's height, fine timestamp and
+epoch bits, in three FIFO words (a height bit, each type bit), in
+``ring_level`` and in ``tmr_err``, each compared cycle for cycle with the
+model upset alike, give the effects of the table in "Triple modular
+redundancy": one wrong hit word, or a needless epoch word for the wrong
+epoch and one for the true epoch after it; one word written with one wrong
+bit (an empty word, a status word); ``ring_level`` wrong for one cycle; one
+``tmr_err`` pulse.
+
+One ``make coverage-evt_builder`` run merged 19 simulations: 98.1 % of the
+line points (577 of 588), 100 % of the branch points (174 of 174) and all
+50 cover points. The missed points, none of them excluded, are all the
+voter-refresh or enable arm of ``ns_tmr_reg``:
+
+* the voter-refresh arm in instances whose enable is tied high, which
+  therefore never refresh from their voters: the timestamp counter
+  ``u_time_tmr`` (5 points, one per parameter set and build), and in the
+  integration builds nibble_scrub's frame ring, memory command and
+  pipeline token registers (5 points);
+* the enable arm of nibble_scrub's initialization flag in the integration
+  builds (1 point), since their bench top does not drive ``init_req``.
+
 Implementation
 ==============
 

@@ -66,6 +66,7 @@ package eb_pkg;
     logic [HEIGHT_FIELD_W-1:0] height;
   } capture_t;
 
+  /* verilator coverage_off */  // constant functions: never called by a process, so never run in simulation
   // Strobe to wr_req bound for a hit that is not lost, with the ring never
   // short of space and a grant at least every frame_len cycles: ahead of its
   // word are at most fifo_depth FIFO words, three words for each other
@@ -79,5 +80,6 @@ package eb_pkg;
   function automatic int unsigned count_width(input int unsigned max_value);
     return $clog2(max_value + 1);
   endfunction
+  /* verilator coverage_on */
 
 endpackage
