@@ -603,13 +603,15 @@ edge and low at the next. ``c_rd_ptr_bad_move`` is sampled at the falling
 edge of the cycle of the move, since the assertion that flags it stops the
 simulation at the next rising edge, as for nibble_scrub's dropped requests.
 
-Forced states. Three cover points take more than a test can run and are
-reached from a state the test loads: the pending count (``2**26`` losses)
-and the lost-hit total (``2**32``) are raised to a few below their limits
-in every replica, in the packer checker's own counts and in the model, in
-a cycle in which no word is pushed, and real losses then take them over
-the limit. ``c_no_candidate`` needs upsets in two replicas of the age
-matrix; the arbiter bench loads a matrix with no candidate into all three.
+Forced states. Four cover points are reached only from a state the test
+loads. ``c_pending_saturates``, ``c_status_count_max`` and
+``c_lost_total_saturates`` take ``2**26`` or ``2**32`` losses: the pending
+count and the lost-hit total are raised to a few below their limits in
+every replica, in the packer checker's own counts and in the model alike
+(in a cycle in which no word is pushed, or just after a rising edge in the
+packer bench), and real losses then take them over the limit.
+``c_no_candidate`` needs upsets in two replicas of the age matrix; the
+arbiter bench loads a matrix with no candidate into all three.
 
 The unprotected registers have no cover point, since their upset tests run
 without the checkers (which see the upset capture or FIFO word and would
