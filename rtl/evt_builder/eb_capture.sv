@@ -48,15 +48,20 @@ module eb_capture
     valid_q = valid_q_rep[0];
   end
 
+  // Strobes into full registers go to the packer, whose drain decision comes
+  // back into the loads below, so they have a process of their own.
+  always_comb begin
+    cap_pack_busy_c = hit_strobe & valid_q;
+    cap_arb_valid_c = valid_q;
+  end
+
   // A register drained in this cycle takes a new hit in the same cycle, so a
   // channel can capture at every push of its hit word.
   always_comb begin
     for (int c = 0; c < int'(NUM_CH); c++) begin
-      cap_arb_load_c[c]  = hit_strobe[c] && (!valid_q[c] || pack_all_drain_p[c]);
-      cap_pack_busy_c[c] = hit_strobe[c] && valid_q[c];
-      valid_next[c]      = cap_arb_load_c[c] || (valid_q[c] && !pack_all_drain_p[c]);
+      cap_arb_load_c[c] = hit_strobe[c] && (!valid_q[c] || pack_all_drain_p[c]);
+      valid_next[c]     = cap_arb_load_c[c] || (valid_q[c] && !pack_all_drain_p[c]);
     end
-    cap_arb_valid_c = valid_q;
   end
 
   always_comb begin
