@@ -29,6 +29,7 @@ odd_tmr0: read_slang --max-constexpr-steps 4000000 -f rtl/evt_builder/evt_builde
 pow2_tmr1: read_slang --max-constexpr-steps 4000000 -f rtl/evt_builder/evt_builder.f eb_formal_block.sv --top eb_formal_block -G NUM_CH=2 -G FIFO_DEPTH=2 -G BUF_DEPTH=8 -G ADDR_W=3 -G TS_RESET=44'h00000003ffc -G TMR_CTRL=1
 pow2_tmr0: read_slang --max-constexpr-steps 4000000 -f rtl/evt_builder/evt_builder.f eb_formal_block.sv --top eb_formal_block -G NUM_CH=2 -G FIFO_DEPTH=2 -G BUF_DEPTH=8 -G ADDR_W=3 -G TS_RESET=44'h00000003ffc -G TMR_CTRL=0
 prep -top eb_formal_block
+full: chformal -assert -remove eb_formal_block/a_pack_words_per_hit eb_formal_block/h_words_* eb_formal_block/h_matrix_transitive
 
 [files]
 rtl rtl

@@ -228,11 +228,13 @@ module eb_formal_block
   logic grant_number_ok;
   logic matrix_ok;
   logic matrix_full_only;
+  logic matrix_transitive;
 
   always_comb begin
-    grant_number_ok  = 1'b1;
-    matrix_ok        = 1'b1;
-    matrix_full_only = 1'b1;
+    grant_number_ok   = 1'b1;
+    matrix_ok         = 1'b1;
+    matrix_full_only  = 1'b1;
+    matrix_transitive = 1'b1;
     for (int i = 0; i < int'(NUM_CH); i++) begin
       if (grant[i] && (grant_channel != CH_FIELD_W'(i))) begin
         grant_number_ok = 1'b0;
@@ -246,6 +248,10 @@ module eb_formal_block
         end
         if (older[i][j] && !(cap_valid[i] && cap_valid[j])) begin
           matrix_full_only = 1'b0;
+        end
+        // Row j holds the channels younger than j; each is younger than i.
+        if (older[i][j] && ((older[j] & ~older[i]) != '0)) begin
+          matrix_transitive = 1'b0;
         end
       end
     end
@@ -267,6 +273,67 @@ module eb_formal_block
   assert property (@(posedge clk) matrix_ok);
 
   // ---------------------------------------------------------------------------
+  // Packer: a word is pushed whenever a channel is full and the FIFO is not,
+  // and at most WORDS_PER_HIT_MAX words (epoch, status, epoch) go in between
+  // two hit words, so a capture puts at most one more than that into the
+  // stream. The words since the last hit word are counted here.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WORDS_W = $clog2(WORDS_PER_HIT_MAX + 2);
+
+  logic               push_hit;
+  logic [WORDS_W-1:0] words_q;
+
+  always_comb begin
+    push_hit = push && (push_word[WORD_W-1-:TYPE_W] == WORD_HIT);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_q <= '0;
+    end else if (push_hit) begin
+      words_q <= '0;
+    end else if (push && (words_q <= WORDS_W'(WORDS_PER_HIT_MAX))) begin
+      words_q <= words_q + WORDS_W'(1);
+    end
+  end
+
+  // The packer's loss and epoch state after the words since the last hit
+  // word: status open or epoch known after one, status open after two,
+  // epoch known after three, and a known epoch
+  // after one or more is the picked capture's (the pick holds until its hit
+  // word, since a new capture is younger than every waiting one).
+  logic               status_open;
+  logic               epoch_known;
+  logic [EPOCH_W-1:0] known_epoch;
+  logic [EPOCH_W-1:0] picked_epoch;
+
+  always_comb begin
+    status_open  = dut.u_packer.state_q.status_open;
+    epoch_known  = dut.u_packer.state_q.epoch_known;
+    known_epoch  = dut.u_packer.state_q.known_epoch;
+    picked_epoch = dut.u_packer.picked_epoch;
+  end
+
+  h_words_one :
+  assert property (@(posedge clk) (words_q == '0) || status_open || epoch_known);
+
+  h_words_open :
+  assert property (@(posedge clk) (words_q < WORDS_W'(2)) || status_open);
+
+  h_words_known :
+  assert property (@(posedge clk) (words_q < WORDS_W'(WORDS_PER_HIT_MAX)) || epoch_known);
+
+  h_words_pick :
+  assert property (@(posedge clk)
+      (words_q == '0) || !epoch_known || ((grant != '0) && (picked_epoch == known_epoch)));
+
+  a_pack_progress :
+  assert property (@(posedge clk) (cap_valid == '0) || fifo_full || push);
+
+  a_pack_words_per_hit :
+  assert property (@(posedge clk) words_q <= WORDS_W'(WORDS_PER_HIT_MAX));
+
+  // ---------------------------------------------------------------------------
   // Word types: no word of type 00 pushed or offered.
   // ---------------------------------------------------------------------------
   a_type_push :
@@ -280,7 +347,8 @@ module eb_formal_block
   // the harness pointers stay in the ring, a request has its word in the
   // FIFO and room ahead of the readout, every FIFO word is typed, the watched
   // word is unread exactly when it lies from the readout up to the write
-  // pointer, and the age matrix relates full channels only.
+  // pointer, and the age matrix relates full channels only and is
+  // transitive (so some full channel is always a candidate).
   // ---------------------------------------------------------------------------
   logic fifo_words_typed;
   logic [INDEX_W-1:0] offset;
@@ -321,5 +389,8 @@ module eb_formal_block
 
   h_matrix_full_only :
   assert property (@(posedge clk) matrix_full_only);
+
+  h_matrix_transitive :
+  assert property (@(posedge clk) matrix_transitive);
 
 endmodule
