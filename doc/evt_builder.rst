@@ -498,6 +498,195 @@ eb_top_chk       ``wr_req`` held until ``wr_gnt`` with stable ``wr_addr`` and
                  to the write pointer
 ===============  ==============================================================
 
+Formal proofs
+=============
+
+``make formal`` proves the control properties below with SymbiYosys in
+prove mode (unbounded, k-induction), from four harnesses in
+``tests/evt_builder/formal``, one ``.sby`` file each. A harness writes each
+property as a clocked one-expression assertion over its own record (a
+reference write pointer, the readout position, counts) and reads internal
+signals by hierarchical name where a property is about them. The target
+fails unless every task's status is PASS; a task stops at 100 seconds.
+
+=====  =========================================  =================  =================
+no.    property                                   harness: tasks     parameters
+=====  =========================================  =================  =================
+1      ``wr_req`` holds, with ``wr_addr`` and     block: all six     full, odd, pow2
+       ``wr_data``, until ``wr_gnt``
+2      no ``wr_req`` in reset, nor in the         block: all six     full, odd, pow2
+       ``LATENCY_MIN`` cycles after it
+3      the write address is the next ring         block: all six     full, odd, pow2
+       address, wrapping at ``BUF_DEPTH``;
+       ``ring_wr_ptr`` equal to it
+4      a write leaves one word free ahead of      block: all six     full, odd, pow2
+       the readout; a watched address is never
+       written while its word is unread
+5      FIFO: no push when full, no pop when       block: all six     full, odd, pow2
+       empty; the count is pushes minus pops,
+       within 0..``FIFO_DEPTH``
+6      grant one-hot or zero, only to a full      block: all six;    full, odd, pow2;
+       channel, present whenever a channel is     arb: all four      ch16, ch5
+       full, with its number
+7      no age-matrix entry set both ways or on    block: all six     full, odd, pow2
+       the diagonal; entries only between full
+       channels
+8      the matrix recovers from any state: a      arb: all four      ch16, ch5
+       pair of channels of which one has
+       captured since is consistent; the
+       diagonal is clear from the first matrix
+       write on
+9      no word of type ``00`` pushed or offered   block: all six     full, odd, pow2
+10     a word is pushed whenever a channel is     block: all six;    full, odd, pow2
+       full and the FIFO is not; at most three    odd and pow2
+       words between two hit words                (three words)
+11     one upset in any replica bit of any TMR    tmr: odd, pow2     odd, pow2
+       register, in any cycle, changes no port
+       but ``tmr_err``, which is high exactly
+       in the cycle after it
+12     drain bound: no capture register stays     live: tmr1, tmr0   live
+       full for 18 cycles while the readout
+       keeps up and every request is granted
+       within two cycles
+=====  =========================================  =================  =================
+
+Parameter sets (``TS_RESET`` puts a counter or epoch rollover four cycles
+after reset, inside the base case):
+
+======  ========  ======  ============  ===========  ========  ==============
+set     NUM_CH    PH_W    FIFO_DEPTH    BUF_DEPTH    ADDR_W    TS_RESET
+======  ========  ======  ============  ===========  ========  ==============
+full    16        12      32            4096         12        ``2**44 - 4``
+odd     3         2       4             5            3         ``2**44 - 4``
+pow2    2         2       2             8            3         ``2**14 - 4``
+ch16    16        1       \-            \-           \-        \-
+ch5     5         1       \-            \-           \-        \-
+live    2         1       2             5            3         ``2**14 - 4``
+======  ========  ======  ============  ===========  ========  ==============
+
+The block tasks run with ``TMR_CTRL`` 1 and 0 at each of full, odd and
+pow2, the arb tasks at each of ch16 and ch5, the live tasks at live; the
+tmr tasks need ``TMR_CTRL`` 1. The odd ring is not a power of two and its
+round robin wraps at three channels; pow2 fills ``2**ADDR_W`` exactly.
+
+=========  =====================  =====  =========================================
+harness    engine                 depth  task: time of one run (s)
+=========  =====================  =====  =========================================
+block      ``smtbmc yices``       4, 16  full_tmr1 23, full_tmr0 16, odd_tmr1 15,
+                                         odd_tmr0 18, pow2_tmr1 8, pow2_tmr0 6
+arb        ``smtbmc yices``       8      ch16_tmr1 10, ch16_tmr0 9, ch5_tmr1 1,
+                                         ch5_tmr0 1
+tmr        ``smtbmc bitwuzla``    4      odd 13, pow2 11
+live       ``smtbmc yices``       24     tmr1 21, tmr0 7
+=========  =====================  =====  =========================================
+
+Depth is the base case and the induction step; the block harness uses 4 at
+full and 16 at the reduced sets, the live harness more than the bound, so
+that the induction window holds a whole stay of a capture. Times are sby's
+clock time from the status file, one task at a time on a shared 8-core
+machine under a load of about 14; all fourteen tasks took 160 s.
+
+Assumptions. ``eb_formal_arb`` assumes nothing: flops start in any state,
+replicas disagreeing included, and ``rst_n`` and every input are free in
+every cycle; the harness drains the picked channel or none, as the packer
+does. The other harnesses assume ``rst_n`` low in the first cycle and leave
+it free after. ``eb_formal_block`` further assumes a watched address that is
+any value but the same in every cycle, and a readout that moves ``rd_ptr``
+only forward, from its last position inside the ring at most to the write
+pointer; a pointer at or above ``BUF_DEPTH`` is allowed at any time and
+leaves the readout where it was. Hits, heights and ``wr_gnt`` (with or
+without a request) are free. ``eb_formal_tmr`` leaves every input free.
+``eb_formal_live`` assumes ``rd_ptr`` equal to ``ring_wr_ptr`` (the readout
+keeps up) and a grant within two cycles of any pending request. The
+asynchronous reset is modelled with Yosys ``async2sync``, so the proofs see
+reset change at clock edges only.
+
+Upsets. ``eb_formal_tmr`` holds two instances with the same inputs. After
+flattening, the script lists with ``mutate -list`` the output bits of every
+``replica_q`` flop of the second instance (492 at odd, 462 at pow2: every
+bit of the three replicas of all nine registers of the TMR table) and puts
+an inverter on each, active when the input ``upset_sel`` equals its number.
+Inverting a replica for one cycle is what an upset does here, since every
+replica reloads from its voter or its next state at the next edge. With
+``upset_sel`` free, one bit can be upset in every cycle, so a trace holds
+any number of upsets, never two in one cycle.
+
+Helper invariants, proved in the same tasks, make the properties
+inductive. Block: the harness pointers stay in the ring; a request has its
+word in the FIFO and a free word ahead of the readout; every FIFO word is
+typed; the watched word is unread exactly when it lies from the readout up
+to the write pointer; the age matrix relates full channels only and (odd
+and pow2) is transitive; the packer state fits the words since the last hit
+word (odd and pow2). Tmr: the clean instance's replicas agree; the other
+differs from it in at most one replica of each register; full capture
+registers, FIFO words and the ring level are equal. Live: the write pointer
+in the ring, the FIFO count in range, a request only with a word, the age
+matrix consistent, the grant wait below its period.
+
+The harness assertions and the bound checker assertions of each property:
+
+=====  ============================================  ==============================================
+no.    harness assertions                            bound checker assertions
+=====  ============================================  ==============================================
+1      ``a_port_hold``                               eb_top_chk: ``a_wr_req_held``
+2      ``a_reset_no_req``, ``a_reset_quiet``         eb_top_chk: ``a_no_req_in_reset`` (in reset
+                                                     only)
+3      ``a_ring_order``                              eb_top_chk: ``a_wr_addr_order``
+4      ``a_ring_one_free``, ``a_ring_no_overwrite``  eb_top_chk: ``a_ring_no_overwrite`` (with
+                                                     ``rd_ptr`` inside the ring only)
+5      ``a_fifo_no_overflow``,                       eb_fifo_chk: ``a_no_push_full``,
+       ``a_fifo_no_underflow``, ``a_fifo_count``     ``a_no_pop_empty``, ``a_count``
+6      ``a_arb_one_hot0``, ``a_arb_full_only``,      eb_arb_chk: ``a_grant_onehot0``,
+       ``a_arb_present``, ``a_arb_channel``,         ``a_grant_full``, ``a_grant_present``,
+       ``a_any_*``                                   ``a_grant_oldest_rr`` (channel number)
+7      ``a_arb_matrix``                              eb_arb_chk: ``a_matrix_consistent``
+8      ``a_recover_pairs``, ``a_recover_diagonal``   none
+9      ``a_type_push``, ``a_type_offered``           eb_pack_chk: ``a_word_typed``;
+                                                     eb_top_chk: ``a_wr_data_typed``
+10     ``a_pack_progress``,                          none
+       ``a_pack_words_per_hit``
+11     ``a_tmr_ports_equal``, ``a_tmr_err_clean``,   none (the tests upset replicas through VPI
+       ``a_tmr_err_upset``                           and compare with the model)
+12     ``a_live_drain_bound``                        none
+=====  ============================================  ==============================================
+
+Faulty copies of the RTL, run once and not kept, make these tasks fail: a
+space check that ignores a readout pointer outside the ring (property 4),
+a space check against the present pointer instead of the next, or a ring
+pointer that wraps one address late (helper: room ahead of the readout); a
+ring register that reloads while its request waits and drops it (1); a
+full flag one word late (5); the head read at the write pointer (9); a
+request without a word left, or a push without a pick (2); a status word
+that does not open, or an epoch word that records no epoch (helpers of
+10); the arbiter without its fallback pool or without the round robin's
+wrap (6, from any state); a new capture made older than the waiting ones
+(8), a matrix not rewritten on a drain (8); replicas without voter
+refresh, a voter reading its own replica, one register's disagreement not
+reported (11). A drain bound of 14 fails (12). Equivalent faults: the
+FIFO's guard against a push when full (the packer never pushes then), the
+ring register's hold term or its enable alone, and the arbiter's fallback
+pool from reset.
+
+Words per capture. Property 10 bounds the words between two hit words at
+three, not two: a capture whose epoch is not the known one gets an epoch
+word; a loss counted in the next cycle then puts a status word before its
+hit word, and the status word leaves no epoch known, so a second epoch word
+follows. A capture can thus put four words into the stream (epoch, status,
+epoch, hit), and the drain bound of property 12, two cycles per word for
+four words of each of the two channels plus two, counts four. With three
+words per capture the bound would be 14, and the base case finds a capture
+full for 14 cycles.
+
+Not proved. The latency bound of the section Latency, the oldest-first
+order of the grant and the time order of the words, the packer's sequence
+and counts, ``lost_count``, ``fifo_hwm`` and the FIFO's word order are
+checked in simulation by the bound checkers only. The TMR proof at the
+full sizes took 140 s and the drain bound at three channels 125 s, over
+the time a CI task may take, so neither is a task; the block proof at the
+full sizes leaves out property 10's word count and the transitivity helper,
+whose induction did not finish in 100 s there. No harness injects more than
+one upset in one cycle.
+
 Verification
 ============
 
