@@ -1,8 +1,8 @@
 // Formal harness of the whole event builder: the write-port hold rule and
 // reset, ring order and no write over an unread word, FIFO bounds, arbiter
-// grant and age matrix, no word of type 00. Inputs are free but for a reset
-// in the first cycle, a constant watched address and the readout rule.
-// Formal only: its own registers start from known values.
+// grant and age matrix, packer progress and words per hit, no word of type
+// 00. Inputs are free but for a reset in the first cycle, a constant watched
+// address and the readout rule. Formal only: own registers start known.
 module eb_formal_block
   import eb_pkg::*;
 #(
