@@ -514,8 +514,9 @@ no.    property                                   harness: tasks     parameters
 =====  =========================================  =================  =================
 1      ``wr_req`` holds, with ``wr_addr`` and     block: all six     full, odd, pow2
        ``wr_data``, until ``wr_gnt``
-2      no ``wr_req`` in reset, nor in the         block: all six     full, odd, pow2
-       ``LATENCY_MIN`` cycles after it
+2      no ``wr_req`` in reset, nor in the first   block: all six     full, odd, pow2
+       ``LATENCY_MIN`` cycles with ``rst_n``
+       high (before cycle 2)
 3      the write address is the next ring         block: all six     full, odd, pow2
        address, wrapping at ``BUF_DEPTH``;
        ``ring_wr_ptr`` equal to it
