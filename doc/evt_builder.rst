@@ -606,7 +606,8 @@ Upsets. ``eb_formal_tmr`` holds two instances with the same inputs. After
 flattening, the script lists with ``mutate -list`` the output bits of every
 ``replica_q`` flop of the second instance (492 at odd, 462 at pow2: every
 bit of the three replicas of all nine registers of the TMR table) and puts
-an inverter on each, active when the input ``upset_sel`` equals its number.
+an inverter on each, active when the input ``upset_sel`` equals its number;
+the task stops with an error unless the count is exactly that.
 Inverting a replica for one cycle is what an upset does here, since every
 replica reloads from its voter or its next state at the next edge. With
 ``upset_sel`` free, one bit can be upset in every cycle, so a trace holds

@@ -1,8 +1,9 @@
 # Single upsets in the TMR registers of evt_builder: the script inserts an
 # inverter, selected by the harness input upset_sel, on every replica bit of
 # every ns_tmr_reg of the upset instance (one bit in any cycle), at two
-# reduced parameter sets (see the specification, "Formal proofs"). Run from
-# the repository root.
+# reduced parameter sets (see the specification, "Formal proofs"). The
+# script stops unless it inserted one inverter per replica bit: three times
+# the bits of the TMR registers. Run from the repository root.
 
 [tasks]
 odd
@@ -23,6 +24,8 @@ prep -top eb_formal_tmr
 flatten
 mutate -list 1000000 -mode inv -port Q -ctrl upset_sel 10 1 -o upset_bits.ys c:*u_upset*replica_q*
 script upset_bits.ys
+odd: select -assert-count 492 w:upset_sel %co1 t:$eq %i
+pow2: select -assert-count 462 w:upset_sel %co1 t:$eq %i
 
 [files]
 rtl rtl
