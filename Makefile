@@ -89,6 +89,9 @@ evt_builder_default_PARAMS :=
 # non-power of two), a short FIFO, a ring that is not a power of two, no TMR.
 evt_builder_small_PARAMS := NUM_CH=5 PH_W=9 FIFO_DEPTH=8 BUF_DEPTH=100 ADDR_W=7 TMR_CTRL=0
 evt_builder_TMR := yes
+COVERAGE_BLOCKS += evt_builder
+evt_builder_FORMAL := $(addprefix tests/evt_builder/formal/,eb_block.sby eb_arb.sby eb_tmr.sby eb_live.sby)
+FORMAL_BLOCKS += evt_builder
 # The integration wrapper instantiates nibble_scrub as well: it is linted with
 # both blocks' design files, as its test compiles it.
 evt_builder_SYSTEM_HDL := tests/evt_builder/hdl/eb_scrub_system.sv

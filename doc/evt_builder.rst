@@ -290,15 +290,20 @@ which ``wr_req`` is high with that hit's word.
 * With an epoch word before it: the epoch word is offered in n+3, and the
   hit word in the cycle after the epoch word's grant (at most F+3 cycles,
   F the grant period). With a status and an epoch word before it: the cycle
-  after the epoch word's grant (at most 2F+3 cycles).
+  after the epoch word's grant (at most 2F+3 cycles). With an epoch word,
+  then a status word for a loss counted after it, then the second epoch
+  word that the status word calls for: at most 3F+3 cycles.
 * **Bound.** With the ring never without space and a grant at least every
   F cycles while ``wr_req`` is high, a hit that is not lost reaches
-  ``wr_req`` at most ``LATENCY_MIN + F * (FIFO_DEPTH + 3 * NUM_CH - 1)``
+  ``wr_req`` at most ``LATENCY_MIN + F * (FIFO_DEPTH + 4 * NUM_CH - 1)``
   cycles after its strobe: ahead of its word are at most ``FIFO_DEPTH``
-  words in the FIFO, three words (status, epoch, hit) for each of the other
-  ``NUM_CH - 1`` captures, and its own status and epoch words. With
-  nibble_scrub's defaults (F = 4): **319 cycles** (6.38 us). ``eb_pkg``
-  gives the bound as ``latency_max(frame_len, fifo_depth, num_ch)``.
+  words in the FIFO, at most four words (epoch, status, epoch, hit) for
+  each of the other ``NUM_CH - 1`` captures, and its own three. With
+  nibble_scrub's defaults (F = 4): **383 cycles** (7.66 us). ``eb_pkg``
+  gives the bound as ``latency_max(frame_len, fifo_depth, num_ch)`` and the
+  four words as ``WORDS_PER_CAPTURE_MAX``. A capture starts with an epoch
+  word only when its epoch is not the known one, after reset or at an epoch
+  change, so four-word captures are rare; the bound does not count on it.
 
 Rate targets
 ============
@@ -677,7 +682,8 @@ follows. A capture can thus put four words into the stream (epoch, status,
 epoch, hit), and the drain bound of property 12, two cycles per word for
 four words of each of the two channels plus two, counts four. With three
 words per capture the bound would be 14, and the base case finds a capture
-full for 14 cycles.
+full for 14 cycles. The latency bound of the section Latency counts the
+same four words.
 
 Not proved. The latency bound of the section Latency, the oldest-first
 order of the grant and the time order of the words, the packer's sequence

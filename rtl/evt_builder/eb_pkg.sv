@@ -28,8 +28,9 @@ package eb_pkg;
 
   // Strobe to wr_req of an isolated hit: capture, push, FIFO, request.
   localparam int unsigned LATENCY_MIN = 3;
-  // Most words one capture can put into the stream: status, epoch, hit.
-  localparam int unsigned WORDS_PER_HIT_MAX = 3;
+  // Most words one capture can put into the stream: epoch, then status for a
+  // loss counted after that epoch word, the epoch again, hit.
+  localparam int unsigned WORDS_PER_CAPTURE_MAX = 4;
 
   typedef enum logic [TYPE_W-1:0] {
     WORD_EMPTY  = 2'b00,
@@ -69,11 +70,11 @@ package eb_pkg;
   /* verilator coverage_off */  // constant functions: never called by a process, so never run in simulation
   // Strobe to wr_req bound for a hit that is not lost, with the ring never
   // short of space and a grant at least every frame_len cycles: ahead of its
-  // word are at most fifo_depth FIFO words, three words for each other
-  // capture and its own status and epoch words.
+  // word are at most fifo_depth FIFO words, four words for each other
+  // capture and its own three.
   function automatic int unsigned latency_max(
       input int unsigned frame_len, input int unsigned fifo_depth, input int unsigned num_ch);
-    return LATENCY_MIN + frame_len * (fifo_depth + WORDS_PER_HIT_MAX * num_ch - 1);
+    return LATENCY_MIN + frame_len * (fifo_depth + WORDS_PER_CAPTURE_MAX * num_ch - 1);
   endfunction
 
   // Bits of a count from 0 to max_value.

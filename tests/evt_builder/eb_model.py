@@ -11,7 +11,7 @@ LOST_W = 26
 LOST_TOTAL_W = 32
 HEIGHT_FIELD_W = 12
 LATENCY_MIN = 3
-WORDS_PER_HIT_MAX = 3
+WORDS_PER_CAPTURE_MAX = 4
 
 TYPE_EMPTY = 0
 TYPE_HIT = 1
@@ -26,7 +26,7 @@ LOST_TOTAL_MAX = (1 << LOST_TOTAL_W) - 1
 
 def latency_max(frame_len, fifo_depth, num_ch):
     """Strobe to wr_req bound of a hit that is not lost (specification, "Latency")."""
-    return LATENCY_MIN + frame_len * (fifo_depth + WORDS_PER_HIT_MAX * num_ch - 1)
+    return LATENCY_MIN + frame_len * (fifo_depth + WORDS_PER_CAPTURE_MAX * num_ch - 1)
 
 
 def epoch_of(stamp):

@@ -63,7 +63,7 @@ def test_loss_puts_status_epoch_hit():
 
 
 def test_latency_bound_defaults():
-    assert latency_max(4, 32, 16) == 319
+    assert latency_max(4, 32, 16) == 383
 
 
 def test_ring_keeps_one_word_free():

@@ -274,11 +274,12 @@ module eb_formal_block
 
   // ---------------------------------------------------------------------------
   // Packer: a word is pushed whenever a channel is full and the FIFO is not,
-  // and at most WORDS_PER_HIT_MAX words (epoch, status, epoch) go in between
+  // and at most WORDS_BETWEEN_HITS words (epoch, status, epoch) go in between
   // two hit words, so a capture puts at most one more than that into the
   // stream. The words since the last hit word are counted here.
   // ---------------------------------------------------------------------------
-  localparam int unsigned WORDS_W = $clog2(WORDS_PER_HIT_MAX + 2);
+  localparam int unsigned WORDS_BETWEEN_HITS = WORDS_PER_CAPTURE_MAX - 1;
+  localparam int unsigned WORDS_W = $clog2(WORDS_BETWEEN_HITS + 2);
 
   logic               push_hit;
   logic [WORDS_W-1:0] words_q;
@@ -292,7 +293,7 @@ module eb_formal_block
       words_q <= '0;
     end else if (push_hit) begin
       words_q <= '0;
-    end else if (push && (words_q <= WORDS_W'(WORDS_PER_HIT_MAX))) begin
+    end else if (push && (words_q <= WORDS_W'(WORDS_BETWEEN_HITS))) begin
       words_q <= words_q + WORDS_W'(1);
     end
   end
@@ -321,7 +322,7 @@ module eb_formal_block
   assert property (@(posedge clk) (words_q < WORDS_W'(2)) || status_open);
 
   h_words_known :
-  assert property (@(posedge clk) (words_q < WORDS_W'(WORDS_PER_HIT_MAX)) || epoch_known);
+  assert property (@(posedge clk) (words_q < WORDS_W'(WORDS_BETWEEN_HITS)) || epoch_known);
 
   h_words_pick :
   assert property (@(posedge clk)
@@ -331,7 +332,7 @@ module eb_formal_block
   assert property (@(posedge clk) (cap_valid == '0) || fifo_full || push);
 
   a_pack_words_per_hit :
-  assert property (@(posedge clk) words_q <= WORDS_W'(WORDS_PER_HIT_MAX));
+  assert property (@(posedge clk) words_q <= WORDS_W'(WORDS_BETWEEN_HITS));
 
   // ---------------------------------------------------------------------------
   // Word types: no word of type 00 pushed or offered.

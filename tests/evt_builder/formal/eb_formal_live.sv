@@ -16,7 +16,7 @@ module eb_formal_live
     // Cycles a capture may stay full: up to four words (epoch, status,
     // epoch, hit) for it and for each other capture, each push waiting for
     // a grant once the FIFO is full, plus the cycles from grant to push.
-    parameter int unsigned DRAIN_BOUND = GRANT_PERIOD * (WORDS_PER_HIT_MAX + 1) * NUM_CH + 2,
+    parameter int unsigned DRAIN_BOUND = GRANT_PERIOD * WORDS_PER_CAPTURE_MAX * NUM_CH + 2,
     localparam int unsigned COUNT_W = count_width(FIFO_DEPTH)
 ) (
     input logic                        clk,
