@@ -483,13 +483,15 @@ eb_capture_chk   a capture loads ``T(n)`` and the height; a strobe is captured
                  was full
 eb_arb_chk       grant one-hot or zero, only to a full channel, and present
                  whenever a channel is full; ``older`` never set both ways or on
-                 the diagonal; a granted capture's timestamp is not later than
-                 any other full capture's
+                 the diagonal, and set only between full channels; a granted
+                 capture's timestamp is not later than any other full capture's
 eb_pack_chk      no push into a full FIFO; a hit word only in its known epoch;
                  fine timestamps of hit words never decrease within an epoch;
                  an open status word is followed by its epoch word, then its
                  hit word; after a loss, no hit word before a status word;
-                 status counts never zero; type never ``00``
+                 status counts never zero; type never ``00``; a push whenever a
+                 capture is picked and the FIFO has room; at most three words
+                 between two hit words
 eb_fifo_chk      no push when full, no pop when empty; count within
                  0..``FIFO_DEPTH`` and equal to pushes minus pops; high-water
                  mark at least the count
@@ -500,7 +502,12 @@ eb_top_chk       ``wr_req`` held until ``wr_gnt`` with stable ``wr_addr`` and
                  and one word left free; fine timestamps of written hit words
                  never decrease within an epoch and no hit word is written
                  before an epoch word; ``rd_ptr`` only moves forward, at most
-                 to the write pointer
+                 to the write pointer, also when it comes back into the ring
+                 after a value outside it; no ``wr_req`` in the ``LATENCY_MIN``
+                 cycles after reset; a request only with a word in the FIFO
+                 and never for the ring's last free word
+eb_ring_chk      ``tmr_err`` high exactly in the cycle after a replica
+                 disagreement of any unit
 ===============  ==============================================================
 
 Formal proofs
@@ -636,25 +643,33 @@ The harness assertions and the bound checker assertions of each property:
 no.    harness assertions                            bound checker assertions
 =====  ============================================  ==============================================
 1      ``a_port_hold``                               eb_top_chk: ``a_wr_req_held``
-2      ``a_reset_no_req``, ``a_reset_quiet``         eb_top_chk: ``a_no_req_in_reset`` (in reset
-                                                     only)
+2      ``a_reset_no_req``, ``a_reset_quiet``         eb_top_chk: ``a_no_req_in_reset``,
+                                                     ``a_no_req_after_reset``
 3      ``a_ring_order``                              eb_top_chk: ``a_wr_addr_order``
 4      ``a_ring_one_free``, ``a_ring_no_overwrite``  eb_top_chk: ``a_ring_no_overwrite`` (with
-                                                     ``rd_ptr`` inside the ring only)
+                                                     ``rd_ptr`` inside the ring),
+                                                     ``a_ring_one_free``, ``a_req_has_word``,
+                                                     ``a_rd_ptr_from_last`` (also across a
+                                                     pointer outside the ring)
 5      ``a_fifo_no_overflow``,                       eb_fifo_chk: ``a_no_push_full``,
        ``a_fifo_no_underflow``, ``a_fifo_count``     ``a_no_pop_empty``, ``a_count``
 6      ``a_arb_one_hot0``, ``a_arb_full_only``,      eb_arb_chk: ``a_grant_onehot0``,
        ``a_arb_present``, ``a_arb_channel``,         ``a_grant_full``, ``a_grant_present``,
        ``a_any_*``                                   ``a_grant_oldest_rr`` (channel number)
-7      ``a_arb_matrix``                              eb_arb_chk: ``a_matrix_consistent``
-8      ``a_recover_pairs``, ``a_recover_diagonal``   none
+7      ``a_arb_matrix``                              eb_arb_chk: ``a_matrix_consistent``,
+                                                     ``a_matrix_full_only``
+8      ``a_recover_pairs``, ``a_recover_diagonal``   none (recovery from any state; every
+                                                     simulation starts the matrix from reset)
 9      ``a_type_push``, ``a_type_offered``           eb_pack_chk: ``a_word_typed``;
                                                      eb_top_chk: ``a_wr_data_typed``
-10     ``a_pack_progress``,                          none
-       ``a_pack_words_per_hit``
-11     ``a_tmr_ports_equal``, ``a_tmr_err_clean``,   none (the tests upset replicas through VPI
-       ``a_tmr_err_upset``                           and compare with the model)
-12     ``a_live_drain_bound``                        none
+10     ``a_pack_progress``,                          eb_pack_chk: ``a_push_when_room``,
+       ``a_pack_words_per_hit``                      ``a_words_per_hit``
+11     ``a_tmr_ports_equal``, ``a_tmr_err_clean``,   eb_ring_chk: ``a_tmr_err_next`` (the flag;
+       ``a_tmr_err_upset``                           the ports need two instances: the tests
+                                                     upset replicas through VPI and compare
+                                                     with the model)
+12     ``a_live_drain_bound``                        none (it holds only with the harness's
+                                                     readout and grant assumptions)
 =====  ============================================  ==============================================
 
 Faulty copies of the RTL, run once and not kept, make these tasks fail: a

@@ -122,6 +122,25 @@ module eb_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) matrix_ok)
   else $error("eb_arb_chk: age matrix set both ways or on its diagonal");
 
+  // A drained or empty register leaves the matrix, so an entry orders two
+  // full channels only.
+  logic matrix_full_only;
+
+  always_comb begin
+    matrix_full_only = 1'b1;
+    for (int i = 0; i < int'(NUM_CH); i++) begin
+      for (int j = 0; j < int'(NUM_CH); j++) begin
+        if (older_q[i][j] && !(cap_arb_valid_c[i] && cap_arb_valid_c[j])) begin
+          matrix_full_only = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_matrix_full_only :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) matrix_full_only)
+  else $error("eb_arb_chk: age matrix orders a channel that is not full");
+
   // Cover points: several candidates of one capture cycle (round robin
   // decides), candidates only below the pointer (the pick wraps), the
   // pointer wrapping from the last channel to 0, an older capture below the

@@ -177,6 +177,30 @@ module eb_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) longint'(lost_count) == total_q)
   else $error("eb_pack_chk: lost_count differs from the hits lost");
 
+  // A picked capture always moves a word when the FIFO has room, and at most
+  // three words (epoch, status, epoch) go in between two hit words.
+  localparam int unsigned WORDS_BETWEEN_HITS = WORDS_PER_CAPTURE_MAX - 1;
+
+  int unsigned words_since_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_since_hit_q <= 0;
+    end else if (pack_fifo_push_p) begin
+      words_since_hit_q <= (kind == WORD_HIT) ? 0 : words_since_hit_q + 1;
+    end
+  end
+
+  a_push_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (|arb_pack_grant_c) && !fifo_pack_full_f |-> pack_fifo_push_p)
+  else $error("eb_pack_chk: a picked capture and room in the FIFO, but no push");
+
+  a_words_per_hit :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pack_fifo_push_p && kind != WORD_HIT |-> words_since_hit_q < WORDS_BETWEEN_HITS)
+  else $error("eb_pack_chk: more than three words between two hit words");
+
   // Cover points: every word type pushed; an epoch word for a changed epoch
   // and one after a status word; losses in the cycle of a status word and
   // while a status word is open; a picked capture held by a full FIFO; the

@@ -4,22 +4,25 @@
 module eb_top_chk
   import eb_pkg::*;
 #(
-    parameter int unsigned BUF_DEPTH = 4096,
-    parameter int unsigned ADDR_W    = 12
+    parameter  int unsigned BUF_DEPTH  = 4096,
+    parameter  int unsigned ADDR_W     = 12,
+    parameter  int unsigned FIFO_DEPTH = 32,
+    localparam int unsigned COUNT_W    = count_width(FIFO_DEPTH)
 ) (
-    input logic               clk,
+    input logic                clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
-    input logic               rst_n,
+    input logic                rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic               wr_req,
-    input logic  [ADDR_W-1:0] wr_addr,
-    input word_t              wr_data,
-    input logic               wr_gnt,
-    input logic  [ADDR_W-1:0] rd_ptr,
-    input logic  [ADDR_W-1:0] ring_wr_ptr,
+    input logic                wr_req,
+    input logic  [ ADDR_W-1:0] wr_addr,
+    input word_t               wr_data,
+    input logic                wr_gnt,
+    input logic  [ ADDR_W-1:0] rd_ptr,
+    input logic  [ ADDR_W-1:0] ring_wr_ptr,
+    input logic  [COUNT_W-1:0] fifo_ring_count_f,
     // The timestamp and its replica disagreement, for the cover points.
-    input logic  [  TS_W-1:0] ts_cap_time_c,
-    input logic               ts_ring_tmr_err_q
+    input logic  [   TS_W-1:0] ts_cap_time_c,
+    input logic                ts_ring_tmr_err_q
 );
 
   localparam longint unsigned RING_WORDS = longint'(BUF_DEPTH);
@@ -37,6 +40,10 @@ module eb_top_chk
   logic                         epoch_seen_q;
   logic                         fine_valid_q;
   logic            [FINE_W-1:0] fine_q;
+  // The readout pointer as last seen inside the ring: an out-of-ring value
+  // leaves it where it was.
+  longint unsigned              rd_last_q;
+  longint unsigned              rd_now;
 
   // Distance from b forward to a around the ring.
   function automatic longint unsigned ring_dist(input longint unsigned a, input longint unsigned b);
@@ -49,11 +56,13 @@ module eb_top_chk
     hit_word        = hit_word_t'(wr_data);
     rd_in_ring      = longint'(rd_ptr) < RING_WORDS;
     prev_rd_in_ring = prev_rd_q < RING_WORDS;
+    rd_now          = rd_in_ring ? longint'(rd_ptr) : rd_last_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_ref_q   <= 0;
+      rd_last_q    <= 0;
       prev_rd_q    <= 0;
       prev_valid_q <= 1'b0;
       epoch_seen_q <= 1'b0;
@@ -61,6 +70,7 @@ module eb_top_chk
       fine_q       <= '0;
     end else begin
       prev_rd_q    <= longint'(rd_ptr);
+      rd_last_q    <= rd_now;
       prev_valid_q <= 1'b1;
       if (accepted) begin
         addr_ref_q <= (addr_ref_q + 1 >= RING_WORDS) ? 0 : addr_ref_q + 1;
@@ -92,6 +102,32 @@ module eb_top_chk
   a_no_req_in_reset :
   assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !wr_req)
   else $error("eb_top_chk: wr_req during reset");
+
+  // Capture, push and FIFO take LATENCY_MIN cycles, so no word can be offered
+  // sooner after reset.
+  a_no_req_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $rose(
+      rst_n
+  ) |-> !wr_req [* LATENCY_MIN])
+  else $error("eb_top_chk: wr_req within LATENCY_MIN cycles of reset");
+
+  a_req_has_word :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_req |-> fifo_ring_count_f != '0)
+  else $error("eb_top_chk: wr_req with the FIFO empty");
+
+  a_ring_one_free :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      wr_req |-> ((longint'(wr_addr) + 1) % RING_WORDS) != rd_now)
+  else $error("eb_top_chk: a request for the ring's last free word");
+
+  a_rd_ptr_from_last :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      prev_valid_q && !prev_rd_in_ring && rd_in_ring |-> ring_dist(
+      longint'(rd_ptr), rd_last_q
+  ) <= ring_dist(
+      longint'(ring_wr_ptr), rd_last_q
+  ))
+  else $error("eb_top_chk: rd_ptr re-entered the ring backward or past the write pointer");
 
   a_wr_data_typed :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_req |-> kind != WORD_EMPTY)
@@ -164,6 +200,7 @@ module eb_top_chk
 endmodule
 
 bind evt_builder eb_top_chk #(
-    .BUF_DEPTH(BUF_DEPTH),
-    .ADDR_W   (ADDR_W)
+    .BUF_DEPTH (BUF_DEPTH),
+    .ADDR_W    (ADDR_W),
+    .FIFO_DEPTH(FIFO_DEPTH)
 ) u_eb_top_chk (.*);
