@@ -33,7 +33,7 @@ nibble_scrub_TMR := yes
 # Bench-side HDL (test wrappers), linted with the block's design files.
 nibble_scrub_TB_HDL := $(wildcard tests/unit/hdl/*.sv tests/top/hdl/*.sv)
 # Gate-level tests of the routed netlist (release check).
-nibble_scrub_GATE_TESTS := tests/gate
+nibble_scrub_GATE_TESTS := tests/gate/test_gate.py
 GATE_BLOCKS += nibble_scrub
 # SymbiYosys proof files; their file paths are relative to the repository root.
 nibble_scrub_FORMAL := tests/formal/ns_sched.sby tests/formal/ns_pipe.sby tests/formal/ns_top.sby
@@ -89,9 +89,13 @@ evt_builder_default_PARAMS :=
 # non-power of two), a short FIFO, a ring that is not a power of two, no TMR.
 evt_builder_small_PARAMS := NUM_CH=5 PH_W=9 FIFO_DEPTH=8 BUF_DEPTH=100 ADDR_W=7 TMR_CTRL=0
 evt_builder_TMR := yes
-COVERAGE_BLOCKS += evt_builder
+# Gate-level tests of the routed netlist (release check).
+evt_builder_GATE_TESTS := tests/gate/test_gate_evt_builder.py
+GATE_BLOCKS += evt_builder
+# SymbiYosys proof files; their file paths are relative to the repository root.
 evt_builder_FORMAL := $(addprefix tests/evt_builder/formal/,eb_block.sby eb_arb.sby eb_tmr.sby eb_live.sby)
 FORMAL_BLOCKS += evt_builder
+COVERAGE_BLOCKS += evt_builder
 # The integration wrapper instantiates nibble_scrub as well: it is linted with
 # both blocks' design files, as its test compiles it.
 evt_builder_SYSTEM_HDL := tests/evt_builder/hdl/eb_scrub_system.sv
