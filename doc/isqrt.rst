@@ -442,6 +442,83 @@ and ``FRAC_BITS`` 0 and 4; random back-pressure and input gaps, reset in
 mid-stream, random initial state; throughput and the latency of every
 result measured against the rules above.
 
+Test plan and cover points
+==========================
+
+Every simulation build is instrumented (Verilator ``--coverage-line
+--coverage-user``) and writes its coverage data; ``make coverage-isqrt``
+runs the block's tests once, merges what that run wrote with
+``verilator_coverage`` and fails below 90 % of the design's line points or
+below 90 % of its branch points, or if any cover point below was never hit.
+Points are counted as for nibble_scrub (its specification, "Test plan and
+cover points"): line and branch points of the design only, once for each
+parameter set a point is elaborated under; the checkers carry only their
+cover properties, and one bound in several builds counts as hit when any of
+them hits it. Excluded from line coverage, each region marked in the source
+with its reason: the constant functions of ``sq_pkg`` and its type-namespace
+class, neither of which runs in simulation.
+
+One ``make coverage-isqrt`` run merged 28 simulations: 100.0 % of the line
+points (1170 of 1170), 99.5 % of the branch points (848 of 852) and all 39
+cover points below. The missed points, not excluded: the add arm of stage 1's
+only iteration at ``BITS_PER_CYCLE`` 1, once in each of the four
+``BITS_PER_CYCLE`` 1 builds. That iteration starts from the constant
+``R_0 = 0``, which is never negative; the same source line is every other
+iteration's add arm, so it cannot be excluded alone.
+
+==============================  ==============================  ==================================================
+feature or case                 tests                           cover points (checker)
+==============================  ==============================  ==================================================
+back-pressure: a stall, held    random handshakes,              ``c_stall``, ``c_stall_held``,
+for ``LATENCY`` cycles, then    back-pressure diagram, stalls   ``c_stall_released``, ``c_offer_waited``,
+released; an offer waiting for  at every stage, corner values   ``c_transfer_both`` (io); ``c_result_held`` (fix)
+``in_ready``; a transfer on     held
+both sides
+a stall at every stage          stalls at every stage, random   ``c_stall_full``, ``c_stall_with_bubbles``,
+                                handshakes                      ``c_stall_empty_stages``,
+                                                                ``c_stall_every_stage_valid``,
+                                                                ``c_stall_every_stage_bubble`` (pipe);
+                                                                ``c_stage_held`` (stage)
+a bubble after a result         every test                      ``c_bubble_after_result`` (fix)
+radicand 0, 1 and all ones      every radicand, corner values,  ``c_radicand_zero``, ``c_radicand_one``,
+                                corner values held              ``c_radicand_max`` (io)
+squares, one below and one      every radicand, corner values,  ``c_square``, ``c_square_minus_one``,
+above                           corner values held              ``c_square_plus_one`` (io)
+remainder at its maximum        corner values held (at every    ``c_remainder_max`` (io)
+``2*root``                      ``FRAC_BITS``), every radicand
+final correction applied and    every test                      ``c_correction``, ``c_no_correction`` (fix)
+not
+partial remainder at either     every radicand, random values   ``c_rem_at_upper_bound``,
+end of ``-(2Q+1) .. 2Q``, of                                    ``c_rem_at_lower_bound``, ``c_rem_negative``,
+either sign                                                     ``c_rem_non_negative`` (stage)
+reset with radicands in         reset in mid-stream, reset in   ``c_reset_in_flight``, ``c_reset_in_stall`` (io)
+flight, and during a stall      flight
+upstream violation: offer       protocol violations             ``c_offer_withdrawn``,
+withdrawn, radicand or tag                                      ``c_offer_radicand_changed``,
+changed before ``in_ready``                                     ``c_offer_tag_changed`` (io)
+each parameter set's corner:    every build: every radicand at  ``c_max_bits_per_cycle_1``,
+the all-ones radicand at each   16, corner values at 32 and     ``c_max_bits_per_cycle_2``,
+``BITS_PER_CYCLE``, at          64, corner values held          ``c_max_bits_per_cycle_4``, ``c_max_integer``,
+``FRAC_BITS`` 0 and 4, at                                       ``c_max_fraction``, ``c_max_width_16``,
+``RADICAND_W`` 16, 32 and 64                                    ``c_max_width_32``, ``c_max_width_64`` (io)
+==============================  ==============================  ==================================================
+
+Checkers: io is ``sq_io_chk``, pipe ``sq_pipe_chk``, stage ``sq_stage_chk``
+(one point over every stage of every build), fix ``sq_fix_chk``. A result
+is handed over in a cycle with ``out_valid`` and ``out_ready`` high; the
+value points look at the radicand of that result, whose integer root is
+``out_root`` without its ``FRAC_BITS`` fraction bits, so squares and their
+neighbours are found at every ``FRAC_BITS``. A stall is a cycle with
+``out_valid`` high and ``out_ready`` low. The two "every stage" points are
+reached when, since the last reset, each stage has held a radicand (or a
+bubble) in some stall. A reset falls in flight when ``rst_n`` is sampled high
+with a radicand accepted and not yet handed over, and low at the next edge.
+The upstream violations are covered at the falling edge of the violating
+cycle, since the hold assertion stops the simulation at the next rising
+edge. Each corner point exists in every build and can be hit only in
+builds with its parameter value, so a value that no build tests shows as
+never hit.
+
 Implementation
 ==============
 

@@ -20,6 +20,7 @@ package sq_pkg;
   // Shifted in below the radicand: beyond x come the FRAC_BITS zero pairs.
   localparam logic [PAIR_W-1:0] ZERO_PAIR = 2'b00;
 
+  /* verilator coverage_off */  // constant functions: run only at elaboration, never in simulation
   function automatic bit radicand_w_legal(input int unsigned radicand_w);
     return (radicand_w >= MIN_RADICAND_W) && (radicand_w <= MAX_RADICAND_W)
         && (radicand_w % PAIR_W == 0);
@@ -62,10 +63,12 @@ package sq_pkg;
   function automatic int unsigned iteration_width(input int unsigned iteration);
     return iteration + PAIR_W;
   endfunction
+  /* verilator coverage_on */
 
   // Width-dependent types. The class is only a parameterized namespace for
   // typedefs: it is never constructed.
   /* verilator lint_off DECLFILENAME */  // a type namespace inside the package, not a file's unit
+  /* verilator coverage_off */  // never constructed: its implicit constructor never runs
   class sq_types #(
       int unsigned RADICAND_W = 32,
       int unsigned FRAC_BITS  = 0,
@@ -98,6 +101,7 @@ package sq_pkg;
       logic [TAG_W-1:0]  tag;
     } result_t;
   endclass
+  /* verilator coverage_on */
   /* verilator lint_on DECLFILENAME */
 
 endpackage

@@ -88,6 +88,24 @@ module sq_fix_chk
     out_valid |-> (out_rem <= root_twice))
   else $error("sq_fix_chk: out_rem is above 2*out_root");
 
+  // Cover points: a result loaded with and without the final correction, a
+  // bubble that clears out_valid after a result, and a result held in a stall.
+  c_correction :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    load && (raw_value < 0));
+
+  c_no_correction :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    load && (raw_value >= 0));
+
+  c_bubble_after_result :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    out_valid && out_ready && !pipe_fix_valid_l);
+
+  c_result_held :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    out_valid && !out_ready && pipe_fix_valid_l);
+
 endmodule
 
 bind sq_fix sq_fix_chk #(

@@ -159,6 +159,170 @@ module sq_io_chk
     out_valid |-> (out_rem <= root_twice))
   else $error("sq_io_chk: out_rem is above 2*out_root");
 
+  // Cover points. A result is handed over when out_valid and out_ready are
+  // high; its radicand is the checker's copy in the output slot. The integer
+  // root of that radicand is out_root without its FRAC_BITS fraction bits,
+  // so squares and their neighbours are found at every FRAC_BITS.
+  logic                  result_out;
+  logic [RADICAND_W-1:0] result_radicand;
+  logic [   CHECK_W-1:0] radicand_wide;
+  logic [   CHECK_W-1:0] integer_root;
+  logic [   CHECK_W-1:0] integer_root_squared;
+  logic [   CHECK_W-1:0] next_root_squared;
+  logic                  radicand_max;
+  // This build's parameter values, as variables: each corner point below
+  // exists in every build (so that a value no build tests is reported as
+  // never hit) and can be hit only where its value is built.
+  logic                  build_bits_per_cycle_1;
+  logic                  build_bits_per_cycle_2;
+  logic                  build_bits_per_cycle_4;
+  logic                  build_integer;
+  logic                  build_width_16;
+  logic                  build_width_32;
+  logic                  build_width_64;
+
+  always_comb begin
+    build_bits_per_cycle_1 = BITS_PER_CYCLE == 1;
+    build_bits_per_cycle_2 = BITS_PER_CYCLE == 2;
+    build_bits_per_cycle_4 = BITS_PER_CYCLE == 4;
+    build_integer          = FRAC_BITS == 0;
+    build_width_16         = RADICAND_W == 16;
+    build_width_32         = RADICAND_W == 32;
+    build_width_64         = RADICAND_W == 64;
+  end
+
+  always_comb begin
+    result_out           = transfer_out && slot_valid_q[LATENCY-1];
+    result_radicand      = slot_radicand_q[LATENCY-1];
+    radicand_wide        = CHECK_W'(result_radicand);
+    integer_root         = CHECK_W'(out_root >> FRAC_BITS);
+    integer_root_squared = integer_root * integer_root;
+    next_root_squared    = (integer_root + CHECK_W'(1)) * (integer_root + CHECK_W'(1));
+    radicand_max         = result_radicand == '1;
+  end
+
+  // Back-pressure: a stall, a stall held for LATENCY cycles, a held result
+  // taken, an offer that waited for in_ready and was then taken, and a cycle
+  // with a transfer on both sides.
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    out_valid && !out_ready);
+
+  c_stall_held :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    (out_valid && !out_ready) [* LATENCY]);
+
+  c_stall_released :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    out_valid && !out_ready ##1 out_valid && out_ready);
+
+  c_offer_waited :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    in_valid && !in_ready ##1 in_valid && in_ready);
+
+  c_transfer_both :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    transfer_in && transfer_out);
+
+  // Upstream violations: an offer withdrawn, or its radicand or tag changed,
+  // while in_ready was low. Covered at the falling edge of the violating
+  // cycle against the offer at the last rising edge, since in_valid_held
+  // fails at the next rising edge and stops the simulation.
+  logic                  offer_waiting_q;
+  logic [RADICAND_W-1:0] offer_radicand_q;
+  logic [     TAG_W-1:0] offer_tag_q;
+
+  always_ff @(posedge clk) begin
+    // Reset cycles hold no offer: the source may change its offer there.
+    offer_waiting_q  <= rst_n && in_valid && !in_ready;
+    offer_radicand_q <= in_radicand;
+    offer_tag_q      <= in_tag;
+  end
+
+  c_offer_withdrawn :
+  cover property (@(negedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    offer_waiting_q && !in_valid);
+
+  c_offer_radicand_changed :
+  cover property (@(negedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    offer_waiting_q && in_valid && (in_radicand != offer_radicand_q));
+
+  c_offer_tag_changed :
+  cover property (@(negedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    offer_waiting_q && in_valid && (in_tag != offer_tag_q));
+
+  // Values, as results handed over.
+  c_radicand_zero :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && (result_radicand == '0));
+
+  c_radicand_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && (result_radicand == RADICAND_W'(1)));
+
+  c_radicand_max :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && radicand_max);
+
+  c_square :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && (result_radicand != '0) && (radicand_wide == integer_root_squared));
+
+  c_square_minus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && (result_radicand != '0) && (radicand_wide + CHECK_W'(1) == next_root_squared));
+
+  c_square_plus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && (integer_root != '0) && (radicand_wide == integer_root_squared + CHECK_W'(1)));
+
+  c_remainder_max :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    result_out && (out_root != '0) && (out_rem == root_twice));
+
+  // Reset with radicands in flight, and reset during a stall.
+  c_reset_in_flight :
+  cover property (@(posedge clk) disable iff (!reset_seen || $time == 0)
+    rst_n && (in_flight != 0) ##1 !rst_n);
+
+  c_reset_in_stall :
+  cover property (@(posedge clk) disable iff (!reset_seen || $time == 0)
+    rst_n && out_valid && !out_ready ##1 !rst_n);
+
+  // The all-ones radicand at each tested parameter value: every
+  // BITS_PER_CYCLE, FRAC_BITS zero and not, RADICAND_W 16, 32 and 64.
+  c_max_bits_per_cycle_1 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_bits_per_cycle_1 && result_out && radicand_max);
+
+  c_max_bits_per_cycle_2 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_bits_per_cycle_2 && result_out && radicand_max);
+
+  c_max_bits_per_cycle_4 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_bits_per_cycle_4 && result_out && radicand_max);
+
+  c_max_integer :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_integer && result_out && radicand_max);
+
+  c_max_fraction :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    !build_integer && result_out && radicand_max);
+
+  c_max_width_16 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_width_16 && result_out && radicand_max);
+
+  c_max_width_32 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_width_32 && result_out && radicand_max);
+
+  c_max_width_64 :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    build_width_64 && result_out && radicand_max);
+
 endmodule
 
 bind isqrt sq_io_chk #(

@@ -89,6 +89,43 @@ module sq_pipe_chk
   ))
   else $error("sq_pipe_chk: a stage register changed in a cycle without advance");
 
+  // Cover points. A stall holds the whole chain: every stage full, bubbles
+  // frozen between radicands, and, over the run since reset, each stage seen
+  // holding a radicand and each seen holding a bubble in some stall (one
+  // point for every stage, whatever NUM_STAGES is).
+  logic [NUM_STAGES-1:0] stalled_valid_seen_q;
+  logic [NUM_STAGES-1:0] stalled_bubble_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_valid_seen_q  <= '0;
+      stalled_bubble_seen_q <= '0;
+    end else if (!fix_pipe_advance_o) begin
+      stalled_valid_seen_q  <= stalled_valid_seen_q | stage_valid;
+      stalled_bubble_seen_q <= stalled_bubble_seen_q | ~stage_valid;
+    end
+  end
+
+  c_stall_full :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    !fix_pipe_advance_o && (stage_valid == '1));
+
+  c_stall_with_bubbles :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    !fix_pipe_advance_o && (stage_valid != '1) && (stage_valid != '0));
+
+  c_stall_empty_stages :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    !fix_pipe_advance_o && (stage_valid == '0));
+
+  c_stall_every_stage_valid :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    stalled_valid_seen_q == '1);
+
+  c_stall_every_stage_bubble :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    stalled_bubble_seen_q == '1);
+
 endmodule
 
 bind sq_pipe sq_pipe_chk #(

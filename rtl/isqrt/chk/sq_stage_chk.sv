@@ -62,6 +62,30 @@ module sq_stage_chk
   ))
   else $error("sq_stage_chk: the stage register changed in a cycle without advance");
 
+  // Cover points, over every stage of every build: the partial remainder at
+  // each end of its range (one below the next square, and an exact square
+  // whose last root bit is 0) and of either sign, and a stage register
+  // holding a radicand in a stall.
+  c_rem_at_upper_bound :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    valid_q && (rem_value == upper_bound));
+
+  c_rem_at_lower_bound :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    valid_q && (rem_value == lower_bound));
+
+  c_rem_negative :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    valid_q && (rem_value < 0));
+
+  c_rem_non_negative :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    valid_q && (rem_value >= 0));
+
+  c_stage_held :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
+    !fix_all_advance_o && valid_q);
+
 endmodule
 
 bind sq_stage sq_stage_chk #(
