@@ -57,6 +57,7 @@ isqrt_w16_PARAMS := RADICAND_W=16
 isqrt_w64_PARAMS := RADICAND_W=64
 isqrt_w64_frac4_bpc4_PARAMS := RADICAND_W=64 FRAC_BITS=4 BITS_PER_CYCLE=4
 isqrt_TMR := no
+COVERAGE_BLOCKS += isqrt
 isqrt_TB_HDL := $(wildcard tests/isqrt/hdl/*.sv)
 
 # Coverage thresholds of the requirements' sign-off, in percent of the design's
