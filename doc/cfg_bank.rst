@@ -594,6 +594,137 @@ model predicts ``prdata``, ``pready``, ``pslverr``, ``cfg_value`` and
 the upsets the test injects. Tests start from random flop values
 (Verilator ``--x-initial unique``) on fixed seeds, with the checkers bound.
 
+Test plan and cover points
+==========================
+
+Coverage is measured as for nibble_scrub (its specification, "Test plan and
+cover points"): ``make coverage-cfg_bank`` runs the block's tests once,
+merges what that run wrote and fails below 90 % of the design's line points
+(the block's own files and the TMR primitives its file list names) or
+below 90 % of its branch points, or if any cover point below was never hit.
+A point is counted once for each parameter set it is elaborated under.
+Excluded from line coverage, each region marked in the source with its
+reason: the constant functions of ``cb_pkg``, which run only at
+elaboration, and the case items of ``cb_pkg::kind_access``, each of which
+ends in a ``return``: the coverage instrumentation of Verilator 5.052 puts
+a case item's counter after its return, so it never counts, though the
+items run (the function is entered in every cycle, and the cover points of
+every access type and error response show each outcome).
+
+One ``make coverage-cfg_bank`` run merged 23 simulations: 91.2 % of the
+line points (268 of 294), 96.8 % of the branch points (91 of 94) and all
+64 cover points below. The missed points, none of them excluded:
+
+* ``ns_tmr_reg``'s voter-refresh arm in every stored configuration register
+  (26 line points, one per register and parameter set): ``cb_cfg_regs``
+  enables its replicas in every cycle and merges the write or the voted
+  value into their next value itself, so the arm is dead there; the same
+  arm runs in the lock and interrupt-enable instances of the primitive;
+* the decode's arm for a window above the bank's own registers at
+  ``ADDR_W`` 9 (2 branch points, in the two builds with ``ADDR_W`` 9),
+  where ``paddr`` has no bit above them;
+* the counter's step at ``TMR_CTRL`` 0 (1 branch point), where nothing
+  disagrees.
+
+==================================  ==============================  ====================================================
+feature or case                     tests                           cover points (checker)
+==================================  ==============================  ====================================================
+successful read of every register   reset values, masks and lanes,  ``c_read_cfg``, ``c_read_status``, ``c_read_lock``,
+kind                                status sampling, random         ``c_read_irq_en``, ``c_read_upset_cfg``,
+                                    traffic                         ``c_read_upset_ctl``, ``c_read_upset_count`` (apb)
+successful write of every writable  masks and lanes, sticky bits    ``c_write_cfg``, ``c_write_lock``,
+kind, in some lanes and in none     and counter, random traffic     ``c_write_irq_en``, ``c_write_upset_cfg``,
+                                                                    ``c_write_upset_ctl``, ``c_write_upset_count``,
+                                                                    ``c_write_no_lanes`` (apb); ``c_write_some_lanes``
+                                                                    (regs)
+every APB error response (each row  error responses, random         ``c_error_misaligned_read``,
+of the error table)                 traffic, broken-master runs     ``c_error_misaligned_write``,
+                                    with the checkers               ``c_error_unmapped_read``,
+                                                                    ``c_error_unmapped_write``,
+                                                                    ``c_error_status_write``, ``c_error_locked_write``,
+                                                                    ``c_error_no_setup`` (apb)
+writes to read-only bits and to a   masks and lanes, custom         ``c_write_read_only_bits``, ``c_write_constant_reg``
+register with no writable bit       tables, error responses         (regs); ``c_error_status_write``,
+(accepted, nothing changes); to                                     ``c_error_unmapped_write`` (apb)
+read-only and unmapped addresses
+(refused)
+each register's reset value read    reset values                    ``c_reset_value_read_every_cfg``,
+                                                                    ``c_reset_value_read_every_bank_reg`` (apb)
+write lock: unlocked by ``KEY``,    lock and keys, random traffic   ``c_unlock``, ``c_unlock_again``,
+locked by another value or fewer                                    ``c_lock_by_value``, ``c_lock_by_lanes``,
+lanes, unlocked again                                               ``c_relock`` (lock)
+voter refresh heals a               single upset in every bit,      ``c_upset_healed``, ``c_upset_in_write`` (regs);
+single-replica upset, also in the   replicas in different cycles,   ``c_upset_healed`` (lock); ``c_irq_en_upset_healed``
+cycle of a write to the register    random traffic                  (mon)
+two replicas of one register upset  two replicas in the same        ``c_two_replicas_same_cycle`` (regs)
+in the same cycle                   cycle, with the checkers
+sticky bits set by each kind of     sticky bits and counter, upset  ``c_sticky_cfg_set``, ``c_sticky_lock_set``,
+register, cleared, set and cleared  sweeps                          ``c_sticky_irq_en_set``, ``c_sticky_cleared``,
+at one edge                                                         ``c_sticky_set_wins`` (mon)
+interrupt raised, masked, dropped   interrupt and enable            ``c_irq_raised``, ``c_irq_masked``,
+by a clear and by the enable                                        ``c_irq_dropped_by_clear``,
+                                                                    ``c_irq_dropped_by_enable`` (mon)
+upset counter: several registers    sticky bits and counter,        ``c_count_several_at_once``, ``c_count_saturated``,
+at one edge, saturation, clear, a   counter saturation              ``c_count_cleared``, ``c_count_cleared_with_upset``
+count at the clear                                                  (mon)
+back-to-back accesses, a write      back to back, random            ``c_back_to_back``, ``c_write_then_read_same`` (apb)
+then a read of the same register    back-to-back traffic
+reset in a setup phase, in a        reset in a transfer, reset in   ``c_reset_in_setup``, ``c_reset_in_read_access``,
+read's and in a write's access      a read, random traffic          ``c_reset_in_write_access`` (apb)
+phase
+replica upsets while ``rst_n`` is   upsets in reset                 ``c_upset_in_reset`` (regs); ``c_upset_in_reset``
+low                                                                 (lock); ``c_irq_en_upset_in_reset`` (mon)
+an upset in each unprotected flop   unprotected upsets, with the    ``c_setup_flag_upset``,
+but the status registers            checkers                        ``c_read_data_upset_outside_read``,
+                                                                    ``c_read_data_upset_in_read`` (apb);
+                                                                    ``c_sticky_upset_set``, ``c_sticky_upset_cleared``,
+                                                                    ``c_count_upset``, ``c_irq_upset`` (mon)
+an upset in a status register       status upset                    none: no checker holds the status words; the test
+                                                                    checks the word read
+==================================  ==============================  ====================================================
+
+Checkers: apb is ``cb_apb_chk``, regs ``cb_regs_chk``, lock ``cb_lock_chk``,
+mon ``cb_mon_chk``; a point inside a per-register generate loop is one
+point over all registers. A transfer succeeds when its access phase has
+``pslverr`` low (and, for a write, a strobed lane). A register's reset value
+is read when a successful read of it comes before any successful write to
+it since reset; every such read is compared with the model. The status
+registers' reset value 0 cannot be read: the first setup phase out of reset
+sees the words sampled at its starting edge. A reset falls in a phase when
+``rst_n`` is sampled high at the edge that starts the phase's cycle and low
+at the edge that ends it.
+
+The upsets of the unprotected flops are deposited just after a clock edge,
+in the design and in the model alike, and each test checks the effect the
+table of unprotected registers above gives: a cleared setup flag refuses
+the access phase's write, a set one lets one access without a setup phase
+through; a read-data bit flipped in a read's access phase returns a wrong
+word, outside a read makes ``prdata`` nonzero for one cycle; a status bit
+flipped in a read's setup phase returns a wrong word for that read; a sticky
+bit set by an upset raises a spurious interrupt, one cleared loses its
+report; a counter bit flipped gives a wrong count that counts on; the
+interrupt flop flipped is wrong for one cycle. These tests run on a build
+without the checkers; on a build with them, each one but the status upset
+must stop at the assertion that watches the flop, and the points in the
+last row but one are covered at the falling edge of the upset's cycle,
+before that assertion fires at the next rising edge. The same-cycle
+double upset and the access without a setup phase are covered at the
+falling edge for the same reason.
+
+Upsets while ``rst_n`` is low hit one replica of every TMR register in a
+reset cycle after the one in which ``rst_n`` falls, and in the cycle in
+which it falls after the sample point: the voted values stay at their reset
+values, the next edge (or the falling ``rst_n``) resets the replica, and
+after the release no sticky bit is set and the count is zero. An upset in
+the last reset cycle behaves the same without the checkers; with them,
+``cb_mon_chk`` reports a count missed at the first edge out of reset (a
+known issue of the checker: it samples the disagreement in reset, and is
+disabled only at the edges at which ``rst_n`` is low). Upsets of the
+unprotected flops while ``rst_n`` is low are not tested: in RTL simulation
+a value deposited into a flop held in asynchronous reset lasts until the
+next clock edge, where in the flop itself the asserted reset overrides it
+at once.
+
 Implementation
 ==============
 

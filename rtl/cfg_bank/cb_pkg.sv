@@ -70,6 +70,9 @@ package cb_pkg;
 
   function automatic access_e kind_access(input reg_kind_e kind);
     case (kind)
+      // The items run, as the cover points of every access type show, but
+      // the coverage of Verilator 5.052 counts a case item after its return.
+      /* verilator coverage_off */  // a case item that returns is never counted
       KIND_CFG:         return ACCESS_RW;
       KIND_STATUS:      return ACCESS_RO;
       KIND_LOCK:        return ACCESS_KEY;
@@ -78,6 +81,7 @@ package cb_pkg;
       KIND_UPSET_CTL:   return ACCESS_W1C;
       KIND_UPSET_COUNT: return ACCESS_WC;
       default:          return ACCESS_NONE;
+      /* verilator coverage_on */
     endcase
   endfunction
 
@@ -92,6 +96,7 @@ package cb_pkg;
 
   localparam word_t EVERY_BYTE_ONE = 32'h0101_0101;
 
+  /* verilator coverage_off */  // constant functions: run only at elaboration, never in simulation
   // Register n resets with every byte equal to n.
   function automatic word_table_t default_reset_values();
     word_table_t table_value;
@@ -109,6 +114,7 @@ package cb_pkg;
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam word_table_t DEFAULT_RESET_VALUES = default_reset_values();
   localparam word_table_t DEFAULT_WRITABLE_MASKS = default_writable_masks();

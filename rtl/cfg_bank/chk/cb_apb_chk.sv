@@ -154,6 +154,174 @@ module cb_apb_chk
     else $error("cb_apb_chk: cfg_value[%0d] changed without a successful write to it", n);
   end
 
+  // Cover points. Successful transfers by register, every error response,
+  // each register read before any write to it since reset, back-to-back
+  // transfers and reset in a transfer.
+  localparam int unsigned NUM_BANK_REGS = 5;
+
+  logic                     read_ok;
+  logic                     write_ok;
+  logic                     hit_irq_en;
+  logic                     hit_upset_cfg;
+  logic                     hit_upset_ctl;
+  logic                     hit_upset_count;
+  logic [NUM_BANK_REGS-1:0] hit_bank;
+  logic [     NUM_REGS-1:0] hit_cfg_reg;
+  logic [     NUM_REGS-1:0] cfg_written_q;
+  logic [     NUM_REGS-1:0] cfg_fresh_read_q;
+  logic [NUM_BANK_REGS-1:0] bank_written_q;
+  logic [NUM_BANK_REGS-1:0] bank_fresh_read_q;
+
+  always_comb begin
+    read_ok = access && !pwrite && !pslverr;
+    write_ok = access && pwrite && !pslverr && (pstrb != '0);
+    hit_irq_en = addr == IRQ_EN_OFFSET;
+    hit_upset_cfg = addr == UPSET_CFG_OFFSET;
+    hit_upset_ctl = addr == UPSET_CTL_OFFSET;
+    hit_upset_count = addr == UPSET_COUNT_OFFSET;
+    hit_bank = {hit_upset_count, hit_upset_ctl, hit_upset_cfg, hit_irq_en, hit_lock};
+    for (int n = 0; n < int'(NUM_REGS); n++) begin
+      hit_cfg_reg[n] = addr == n * WORD_BYTES;
+    end
+  end
+
+  // A register read with no write to it since reset reads its reset value,
+  // which the bench compares; the points only record that it happened.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_written_q     <= '0;
+      cfg_fresh_read_q  <= '0;
+      bank_written_q    <= '0;
+      bank_fresh_read_q <= '0;
+    end else begin
+      if (write_ok) begin
+        cfg_written_q  <= cfg_written_q | hit_cfg_reg;
+        bank_written_q <= bank_written_q | hit_bank;
+      end
+      if (read_ok) begin
+        cfg_fresh_read_q  <= cfg_fresh_read_q | (hit_cfg_reg & ~cfg_written_q);
+        bank_fresh_read_q <= bank_fresh_read_q | (hit_bank & ~bank_written_q);
+      end
+    end
+  end
+
+  c_read_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_cfg);
+
+  c_read_status :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_status);
+
+  c_read_lock :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_lock);
+
+  c_read_irq_en :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_irq_en);
+
+  c_read_upset_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_upset_cfg);
+
+  c_read_upset_ctl :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_upset_ctl);
+
+  c_read_upset_count :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_ok && hit_upset_count);
+
+  c_write_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) write_ok && hit_cfg);
+
+  c_write_lock :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) write_ok && hit_lock);
+
+  c_write_irq_en :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) write_ok && hit_irq_en);
+
+  c_write_upset_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) write_ok && hit_upset_cfg);
+
+  c_write_upset_ctl :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) write_ok && hit_upset_ctl);
+
+  c_write_upset_count :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) write_ok && hit_upset_count);
+
+  c_write_no_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && pwrite && !pslverr && (pstrb == '0));
+
+  // Error responses, one point per row of the error table. An access phase
+  // without a setup phase trips a_access_after_setup at the next rising edge,
+  // so it is covered at the falling edge.
+  c_error_misaligned_read :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && setup_seen_q && !pwrite && !aligned && pslverr);
+
+  c_error_misaligned_write :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && setup_seen_q && pwrite && !aligned && pslverr);
+
+  c_error_unmapped_read :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && setup_seen_q && !pwrite && aligned && !mapped && pslverr);
+
+  c_error_unmapped_write :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && setup_seen_q && pwrite && aligned && !mapped && pslverr);
+
+  c_error_status_write :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && setup_seen_q && pwrite && hit_status && pslverr);
+
+  c_error_locked_write :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      access && setup_seen_q && pwrite && hit_cfg && locked_ref_q && pslverr);
+
+  c_error_no_setup :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+      access && !setup_seen_q && pslverr);
+
+  c_reset_value_read_every_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) cfg_fresh_read_q == '1);
+
+  c_reset_value_read_every_bank_reg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) bank_fresh_read_q == '1);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) access ##1 psel && !penable);
+
+  c_write_then_read_same :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      write_ok && hit_cfg ##1 psel && !penable && !pwrite && (paddr == paddr_q));
+
+  // A reset falls in a phase when rst_n is sampled high at the edge that
+  // starts the phase's cycle and low at the edge that ends it.
+  c_reset_in_setup :
+  cover property (@(posedge clk) disable iff ($time == 0) rst_n ##1 !rst_n && psel && !penable);
+
+  c_reset_in_read_access :
+  cover property (@(posedge clk) disable iff ($time == 0)
+      rst_n && psel && !penable && !pwrite ##1 !rst_n && psel && penable && !pwrite);
+
+  c_reset_in_write_access :
+  cover property (@(posedge clk) disable iff ($time == 0)
+      rst_n && psel && !penable && pwrite ##1 !rst_n && psel && penable && pwrite);
+
+  // Upsets in the unprotected flops of the slave: the checker's own setup
+  // flag and read data disagree with the design's. Each trips an assertion
+  // at the next rising edge, so they are covered at the falling edge.
+  c_setup_flag_upset :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+      pready && (pslverr != expect_err));
+
+  c_read_data_upset_outside_read :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+      !read_setup_q && (prdata != '0));
+
+  for (genvar n = 0; n < int'(NUM_REGS); n++) begin : gen_cfg_cover
+    c_read_data_upset_in_read :
+    cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+        pready && !pwrite && !pslverr && hit_cfg_reg[n] && (prdata != cfg_value_q[n]));
+  end
+
 endmodule
 
 bind cfg_bank cb_apb_chk #(

@@ -15,9 +15,7 @@ module cb_lock_chk
     input wdata_t apb_all_wdata_a,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   lock_apb_locked_q,
-    /* verilator lint_off UNUSEDSIGNAL */  // checked only without replicas: upsets set it
     input logic   lock_mon_upset_q
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic unlock_write;
@@ -55,6 +53,36 @@ module cb_lock_chk
     assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !lock_mon_upset_q)
     else $error("cb_lock_chk: replica disagreement reported without replicas");
   end
+
+  // Cover points: unlocked by KEY on all lanes, locked by another value or
+  // by KEY on fewer lanes, unlocked while already unlocked; a replica upset
+  // healed at the next edge, and one while rst_n is low.
+  c_unlock :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_lock_wr_a && unlock_write && lock_apb_locked_q);
+
+  c_unlock_again :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_lock_wr_a && unlock_write && !lock_apb_locked_q);
+
+  c_lock_by_value :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_lock_wr_a && apb_all_wdata_a.full && (apb_all_wdata_a.data != KEY));
+
+  c_lock_by_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_lock_wr_a && !apb_all_wdata_a.full && (apb_all_wdata_a.data == KEY));
+
+  c_relock :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_lock_wr_a && !unlock_write && !lock_apb_locked_q);
+
+  c_upset_healed :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      lock_mon_upset_q ##1 !lock_mon_upset_q);
+
+  c_upset_in_reset :
+  cover property (@(posedge clk) disable iff ($time == 0) !rst_n && lock_mon_upset_q);
 
 endmodule
 

@@ -129,6 +129,90 @@ module cb_mon_chk
     else $error("cb_mon_chk: replica disagreement reported without replicas");
   end
 
+  // Cover points. Sticky bits: set by a disagreement of a CFG register, of
+  // the lock and of the interrupt enable; cleared; set and cleared at the
+  // same edge. Counter: several registers at one edge, saturation, clears.
+  // Interrupt: raised, masked, dropped by a clear and by the enable. The
+  // interrupt enable's replica upset healed, and one while rst_n is low.
+  logic sticky_any;
+
+  always_comb begin
+    sticky_any = sticky != '0;
+  end
+
+  c_sticky_cfg_set :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (set[NUM_REGS-1:0] & ~sticky[NUM_REGS-1:0]) != '0);
+
+  c_sticky_lock_set :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      set[NUM_REGS+CTL_LOCK_BIT] && !sticky[NUM_REGS+CTL_LOCK_BIT]);
+
+  c_sticky_irq_en_set :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      set[NUM_REGS+CTL_IRQ_EN_BIT] && !sticky[NUM_REGS+CTL_IRQ_EN_BIT]);
+
+  c_sticky_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) (clear & sticky & ~set) != '0);
+
+  c_sticky_set_wins :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) (clear & set) != '0);
+
+  c_count_several_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) !$onehot0(set));
+
+  c_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (set != '0) && (count == COUNT_MAX) && !apb_mon_wr_a.upset_count);
+
+  c_count_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_mon_wr_a.upset_count && (count != 0) && (set == '0));
+
+  c_count_cleared_with_upset :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      apb_mon_wr_a.upset_count && (set != '0));
+
+  c_irq_raised :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) !upset_irq ##1 upset_irq);
+
+  c_irq_masked :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      sticky_any && !mon_apb_rd_q.irq_en && !upset_irq);
+
+  c_irq_dropped_by_clear :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      upset_irq && mon_apb_rd_q.irq_en && !sticky_any);
+
+  c_irq_dropped_by_enable :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      upset_irq && !mon_apb_rd_q.irq_en && sticky_any);
+
+  c_irq_en_upset_healed :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      irq_en_upset_q ##1 !irq_en_upset_q);
+
+  c_irq_en_upset_in_reset :
+  cover property (@(posedge clk) disable iff ($time == 0) !rst_n && irq_en_upset_q);
+
+  // Upsets in the monitor's unprotected flops: a sticky bit that rises or
+  // falls alone, a counter off its step, the interrupt flop off its rule.
+  // Each trips an assertion at the next rising edge, so they are covered at
+  // the falling edge.
+  c_sticky_upset_set :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+      (sticky & ~sticky_q & ~set_q) != '0);
+
+  c_sticky_upset_cleared :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+      (~sticky & sticky_q & ~clear_q) != '0);
+
+  c_count_upset :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0) count != count_next_q);
+
+  c_irq_upset :
+  cover property (@(negedge clk) disable iff (!rst_n || $time == 0) upset_irq != irq_expect_q);
+
 endmodule
 
 bind cb_upset_mon cb_mon_chk #(

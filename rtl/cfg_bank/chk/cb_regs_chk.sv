@@ -18,9 +18,7 @@ module cb_regs_chk
     input wdata_t                apb_all_wdata_a,
     /* verilator lint_on UNUSEDSIGNAL */
     input word_t  [NUM_REGS-1:0] regs_all_value_q,
-    /* verilator lint_off UNUSEDSIGNAL */  // checked only without replicas: upsets set it
     input logic   [NUM_REGS-1:0] regs_mon_upset_q
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   word_t [NUM_REGS-1:0] merged;
@@ -76,6 +74,53 @@ module cb_regs_chk
     a_no_upset :
     assert property (@(posedge clk) disable iff (!rst_n || $time == 0) regs_mon_upset_q == '0)
     else $error("cb_regs_chk: replica disagreement reported without replicas");
+  end
+
+  // Cover points: writes in part of the lanes, writes that try to change
+  // read-only bits, writes to a register with no writable bit; a replica
+  // upset healed by voter refresh at the next edge, one in the cycle of a
+  // write to its register, and one while rst_n is low; two replicas of one
+  // register upset in the same cycle, which changes the voted value without
+  // a write (a_hold fails at the next rising edge, so it is covered at the
+  // falling edge).
+  logic [NUM_REGS-1:0] reg_constant;
+  logic [NUM_REGS-1:0] read_only_write;
+
+  always_comb begin
+    for (int n = 0; n < int'(NUM_REGS); n++) begin
+      reg_constant[n] = WRITABLE_MASKS[n] == '0;
+      read_only_write[n] = apb_regs_wr_a[n]
+          && ((apb_all_wdata_a.data & apb_all_wdata_a.bit_en & ~WRITABLE_MASKS[n])
+              != (RESET_VALUES[n] & apb_all_wdata_a.bit_en & ~WRITABLE_MASKS[n]));
+    end
+  end
+
+  c_write_some_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (apb_regs_wr_a != '0) && (apb_all_wdata_a.bit_en != '1));
+
+  c_write_read_only_bits :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) read_only_write != '0);
+
+  c_write_constant_reg :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (apb_regs_wr_a & reg_constant) != '0);
+
+  c_upset_healed :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (regs_mon_upset_q != '0) ##1 (regs_mon_upset_q == '0));
+
+  c_upset_in_write :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (regs_mon_upset_q & apb_regs_wr_a) != '0);
+
+  c_upset_in_reset :
+  cover property (@(posedge clk) disable iff ($time == 0) !rst_n && (regs_mon_upset_q != '0));
+
+  for (genvar n = 0; n < int'(NUM_REGS); n++) begin : gen_reg_cover
+    c_two_replicas_same_cycle :
+    cover property (@(negedge clk) disable iff (!rst_n || $time == 0)
+        !write_q[n] && regs_mon_upset_q[n] && (regs_all_value_q[n] != value_q[n]));
   end
 
 endmodule
