@@ -76,6 +76,7 @@ cfg_bank_default_PARAMS :=
 # narrow counter and the smallest address window.
 cfg_bank_alt_PARAMS := NUM_REGS=5 NUM_STATUS=3 TMR_CTRL=0 COUNT_W=4 ADDR_W=9
 cfg_bank_TMR := yes
+COVERAGE_BLOCKS += cfg_bank
 cfg_bank_TB_HDL := $(wildcard tests/cfg_bank/hdl/*.sv)
 
 BLOCKS += evt_builder

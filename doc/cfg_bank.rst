@@ -716,10 +716,9 @@ reset cycle after the one in which ``rst_n`` falls, and in the cycle in
 which it falls after the sample point: the voted values stay at their reset
 values, the next edge (or the falling ``rst_n``) resets the replica, and
 after the release no sticky bit is set and the count is zero. An upset in
-the last reset cycle behaves the same without the checkers; with them,
-``cb_mon_chk`` reports a count missed at the first edge out of reset (a
-known issue of the checker: it samples the disagreement in reset, and is
-disabled only at the edges at which ``rst_n`` is low). Upsets of the
+the last reset cycle behaves the same, with the checkers bound or not:
+``cb_mon_chk`` judges the sticky bits and the count against the last
+cycle's disagreements only when that cycle was out of reset. Upsets of the
 unprotected flops while ``rst_n`` is low are not tested: in RTL simulation
 a value deposited into a flop held in asynchronous reset lasts until the
 next clock edge, where in the flop itself the asserted reset overrides it

@@ -50,8 +50,5 @@ def test_upsets_in_reset_custom_tables():
     run(CUSTOM, "cb_unprotected_custom", MODULE, 214, testcase=WITH_CHECKERS)
 
 
-@pytest.mark.xfail(strict=True, reason="cb_mon_chk's count and sticky assertions take a "
-                   "disagreement in the last reset cycle for one seen out of reset (the checker "
-                   "samples it in reset and is disabled only at the edge itself)")
 def test_upset_in_last_reset_cycle_with_checkers():
     run(DEFAULT, "cb_unprotected_last", MODULE, 215, testcase=[LAST_RESET_CYCLE])

@@ -43,6 +43,7 @@ module cb_mon_chk
   logic                             irq_en_q;
   logic                             irq_en_write_q;
   logic                             irq_en_data_q;
+  logic                             running_q;
 
   // Sticky vector in the checker's order: CFG registers, then UPSET_CTL.
   always_comb begin
@@ -74,6 +75,7 @@ module cb_mon_chk
     irq_en_q       <= mon_apb_rd_q.irq_en;
     irq_en_write_q <= irq_en_write;
     irq_en_data_q  <= apb_all_wdata_a.data[STATE_BIT];
+    running_q      <= rst_n;
   end
 
   a_reset_clear :
@@ -86,8 +88,11 @@ module cb_mon_chk
       (longint'(mon_apb_rd_q.upset_cfg) >> NUM_REGS) == 0 && count <= COUNT_MAX)
   else $error("cb_mon_chk: sticky bit above NUM_REGS or counter bit above COUNT_W set");
 
+  // The last cycle's values count only if that cycle was out of reset: in
+  // reset the monitor's flops ignore every disagreement.
   a_sticky_set :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (set_q & ~sticky) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      running_q |-> (set_q & ~sticky) == '0)
   else $error("cb_mon_chk: a disagreement did not set its sticky bit");
 
   a_sticky_rise :
@@ -106,7 +111,8 @@ module cb_mon_chk
   else $error("cb_mon_chk: a sticky bit written with 1 stayed set without a disagreement");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) count == count_next_q)
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      running_q |-> count == count_next_q)
   else $error("cb_mon_chk: upset counter did not clear, step by one, saturate or hold");
 
   a_irq :
