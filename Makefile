@@ -58,6 +58,9 @@ isqrt_w64_PARAMS := RADICAND_W=64
 isqrt_w64_frac4_bpc4_PARAMS := RADICAND_W=64 FRAC_BITS=4 BITS_PER_CYCLE=4
 isqrt_TMR := no
 COVERAGE_BLOCKS += isqrt
+# Gate-level tests of the routed netlist (release check).
+isqrt_GATE_TESTS := tests/gate/test_gate_isqrt.py
+GATE_BLOCKS += isqrt
 isqrt_TB_HDL := $(wildcard tests/isqrt/hdl/*.sv)
 
 # Coverage thresholds of the requirements' sign-off, in percent of the design's
@@ -77,6 +80,9 @@ cfg_bank_default_PARAMS :=
 cfg_bank_alt_PARAMS := NUM_REGS=5 NUM_STATUS=3 TMR_CTRL=0 COUNT_W=4 ADDR_W=9
 cfg_bank_TMR := yes
 COVERAGE_BLOCKS += cfg_bank
+# Gate-level tests of the routed netlist (release check).
+cfg_bank_GATE_TESTS := tests/gate/test_gate_cfg_bank.py
+GATE_BLOCKS += cfg_bank
 cfg_bank_TB_HDL := $(wildcard tests/cfg_bank/hdl/*.sv)
 
 BLOCKS += evt_builder

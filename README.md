@@ -9,7 +9,7 @@ specification, file list, checkers, tests and layout settings.
 | block | what it is | specification | design files | tests |
 |---|---|---|---|---|
 | nibble_scrub | Hsiao SEC-DED engine with background scrubbing, TMR control state, initialization sweep | [doc/spec.rst](doc/spec.rst) | `rtl/rtl.f`, `rtl/chk.f` | `tests/model`, `tests/unit`, `tests/top`, `tests/formal`, `tests/mutants`, `tests/gate` |
-| evt_builder | packs detector hits into 32-bit buffer words, writes them through nibble_scrub's write port | [doc/evt_builder.rst](doc/evt_builder.rst) | `rtl/evt_builder/evt_builder.f`, `rtl/evt_builder/chk/chk.f` | `tests/evt_builder` |
+| evt_builder | packs detector hits into 32-bit buffer words, writes them through nibble_scrub's write port | [doc/evt_builder.rst](doc/evt_builder.rst) | `rtl/evt_builder/evt_builder.f`, `rtl/evt_builder/chk/chk.f` | `tests/evt_builder` (proofs in `tests/evt_builder/formal`), `tests/gate/test_gate_evt_builder.py` |
 | isqrt | pipelined non-restoring integer square root with valid/ready | [doc/isqrt.rst](doc/isqrt.rst) | `rtl/isqrt/isqrt.f`, `rtl/isqrt/chk/chk.f` | `tests/isqrt` |
 | cfg_bank | APB4 configuration register bank in TMR with voter refresh, write lock and upset monitor | [doc/cfg_bank.rst](doc/cfg_bank.rst) | `rtl/cfg_bank/cfg_bank.f`, `rtl/cfg_bank/chk/chk.f` | `tests/cfg_bank` |
 
@@ -52,8 +52,8 @@ fixed frame of slots:
 | `tests/model/`, `tests/unit/`, `tests/top/` | nibble_scrub's Python reference model (Hsiao code, write-back queue, SRAM, cycle-accurate top) and its cocotb benches |
 | `tests/formal/` | SymbiYosys harnesses and task files of nibble_scrub's proofs |
 | `tests/mutants/` | the mutant table (deliberate test bugs, planted only in copies of `rtl/`) and its runner |
-| `tests/gate/` | gate-level tests of the routed netlist (release check) |
-| `tests/<block>/` | a companion block's model and benches |
+| `tests/gate/` | gate-level tests of the routed netlists (release check): `test_gate.py` for nibble_scrub, `test_gate_<block>.py` for a companion |
+| `tests/<block>/` | a companion block's model and benches (evt_builder's proofs in `formal/`) |
 | `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere; none are needed yet, every stimulus comes from fixed seeds in the benches |
 | `doc/` | the specifications |
 | `flow/` | Yosys elaboration check, coverage merge, layout sign-off check, and per block the OpenROAD flow settings and timing constraints for sky130hd (`flow/config.mk` and `flow/constraint.sdc` are nibble_scrub's, `flow/<block>/` the others') |
@@ -85,9 +85,9 @@ Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 |---|---|
 | `make lint` | for every block at each of its parameter sets: `verilator --lint-only -Wall` and slang (warnings as errors, never-assigned variables flagged) on the design with its checkers; `verible-verilog-format --verify` on every SystemVerilog file. Each waiver is a comment with its reason on its line. |
 | `make test` | every pytest file of every block: the models' own tests and all cocotb benches on Verilator, assertions on, from random initial flop values, fixed seeds. Every build is instrumented for coverage. |
-| `make coverage` | runs `make test` once, merges the coverage data of nibble_scrub's builds with `verilator_coverage` and fails below 90 % of line points or of branch points, or if any cover property of the specification's test plan was never hit (`flow/coverage.py`) |
+| `make coverage` | runs `make test` once; for each block (nibble_scrub, evt_builder, isqrt, cfg_bank) merges the coverage data of its builds with `verilator_coverage`, keeps the points of its own design and checker files, and fails below 90 % of line points or of branch points, or if any cover property of its specification's test plan was never hit (`flow/coverage.py`) |
 | `make elab` | `flow/elab.tcl` in Yosys for every block at each parameter set: no latch, no combinational loop, no undriven or multiply driven net (`check -assert`), and every TMR register still holds three replicas and three voters after flattened synthesis |
-| `make formal` | nibble_scrub's SymbiYosys proofs (`tests/formal/*.sby`), one sby run per task with a time limit; fails unless every task's status says PASS |
+| `make formal` | the SymbiYosys proofs of nibble_scrub (`tests/formal/*.sby`) and evt_builder (`tests/evt_builder/formal/*.sby`), one sby run per task with a time limit; fails unless every task's status says PASS |
 | `make mutants` | each of the 30 faults of `tests/mutants/mutants.tsv` planted in its own copy of `rtl/` and run against its test; a build error, time-out or stale line is no kill |
 | `make pnr` | the OpenROAD flow on sky130hd for every block, then `flow/pnr_check.py` on its reports (release check, not part of CI) |
 | `make gate` | nibble_scrub's gate-level tests on the netlist `make pnr` routed, in Icarus with the sky130hd cell models (release check, not part of CI) |
@@ -127,13 +127,26 @@ Companion blocks:
 
 | block | figure | target | measured | by |
 |---|---|---|---|---|
-| evt_builder | worst hit strobe to `wr_req` | 319 cycles (specification's bound at the defaults) | 316 cycles, also through nibble_scrub | `make test-evt_builder` |
+| evt_builder | worst hit strobe to `wr_req` | 383 cycles (specification's bound at the defaults) | 316 cycles, also through nibble_scrub | `make test-evt_builder` |
 | evt_builder | sustained rate without loss | one word per nibble_scrub frame | 0.938 words per frame at 15 hits per 16 frames, 0.9998 at one hit per frame, no loss | `make test-evt_builder` |
 | isqrt | results | exact against `math.isqrt` | all 65,536 radicands at `RADICAND_W` 16 (six builds), corner and random values at 32 and 64 | `make test-isqrt` |
 | isqrt | throughput with `out_ready` high | one result per cycle | 1.000 | `make test-isqrt` |
 | isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | equal for every result, stalls subtracted | `make test-isqrt` |
 | cfg_bank | single-replica upset in every configuration and lock bit | no output change, sticky bit set, counted once | all 514 bits at the defaults | `make test-cfg_bank` |
 | cfg_bank, evt_builder | TMR replicas after flattened synthesis | 3 replicas, 3 voters | 18 and 9 registers intact | `make elab` |
+| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 98.13 % (577 of 588), branches 100 % (174 of 174), 50 of 50 cover points | `make coverage-evt_builder` |
+| isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,170 of 1,170), branches 99.53 % (848 of 852), 39 of 39 cover points | `make coverage-isqrt` |
+| cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage-cfg_bank` |
+| evt_builder | key control properties | proved | 12 properties, 14 SymbiYosys tasks, all PASS (unbounded, k-induction), at reduced and full sizes | `make formal-evt_builder` |
+
+Companion coverage exclusions, each a marked region with its reason on its
+line: the constant functions of `eb_pkg`, `sq_pkg` and `cb_pkg` and the
+`sq_types` class (elaboration only), and the case items of
+`cb_pkg::kind_access`, which do run (the cover point of every access type
+shows it) but which Verilator 5.052 counts after the item's `return`, so
+never. Each specification's section "Test plan and cover points" lists the
+points still missed and why no test reaches them. The evt_builder proofs
+and their parameters are in its specification's section "Formal proofs".
 
 ## Release checks
 
@@ -212,43 +225,55 @@ nibble_scrub:
 
 evt_builder:
 
-- Its layout run has not finished (see "Release checks"): no routed
-  figures and no sign-off check yet.
-- Not built yet for this block: coverage, formal proofs, mutants and the
-  gate-level tests.
-- The pending-loss count's saturation at 2**26-1 is not tested; the
-  saturation tests of `lost_count` and the out-of-range `rd_ptr` test run in
-  builds without checkers.
+- Not built yet for this block: mutants.
+- The latency bound is derived by argument in the specification, not
+  proved. It counted three words per capture until the formal proofs found a
+  capture that puts four into the stream (epoch, a status word for a loss
+  counted after it, the epoch again, hit); the bound is now 383 cycles at
+  the defaults, against 319 before. The measured worst case, 316 cycles, is
+  under both.
+- Four cover points are reached only from loaded states: the pending-loss
+  count and the lost-hit total saturating (2**26 and 2**32 losses take too
+  long to simulate; the tests load the counts, and the packer checker's own
+  counts with them) and an age matrix with no candidate (loaded into all
+  three replicas in the arbiter bench).
 - Upsets in the unprotected registers (capture timestamps and heights, FIFO
-  storage) are not tested; the specification lists their effects.
-- Verilator warns UNOPTFLAT on `eb_fifo.sv` (the push and pop strobes);
-  `make elab` finds no combinational loop, so it is Verilator's evaluation
-  order, not a loop in the logic.
-- The integration wrapper `tests/evt_builder/hdl/eb_scrub_system.sv` needs
-  both blocks' file lists and is left out of `make lint`; it passes
-  Verilator (`-Wno-MODDUP`, since both lists name the TMR primitives), slang
-  and the format check by hand.
+  storage, `ring_level`, `tmr_err`) are tested in builds without checkers
+  only, since the checkers stop at the wrong word they cause.
+- Proved at reduced sizes only: one upset in any TMR replica changes no port
+  (the full-size task took 140 s, over the time a CI task may take), the
+  drain bound (two channels, a grant within two cycles, the readout keeping
+  up), at most three words between hit words. The packer is not proved to
+  recover from an arbitrary state without a reset. Matrix recovery from any
+  state and the drain bound have no concurrent assertion in the checkers
+  (the simulations start every matrix from reset; the bound holds only under
+  the harness's assumptions).
+- The formal harnesses in `tests/evt_builder/formal` are not in `make lint`,
+  like nibble_scrub's; they pass slang and the Verible format check, and
+  `verilator -Wall` warns on their unused signals and initial values.
 - The age matrix stores its always-zero diagonal (48 flops with TMR).
-- The latency bound of 319 cycles is derived by argument in the
-  specification, not proved.
 
 isqrt:
 
-- Not built yet for this block: coverage, formal proofs, mutants and the
-  gate-level tests. No upsets are injected: the block has no TMR (the
-  architecture asks for none), so one upset in a stage's valid bit creates or
-  loses one result.
+- Not built yet for this block: formal proofs and mutants. No upsets are
+  injected: the block has no TMR (the architecture asks for none), so one
+  upset in a stage's valid bit creates or loses one result.
+- Four branch points are missed: the add arm of stage 1's only iteration at
+  `BITS_PER_CYCLE` 1, which starts from a zero remainder that is never
+  negative.
 - `in_ready` is combinational from `out_ready` (the worst path, +5.56 ns at
   the slow corner); chaining such blocks adds these paths up.
 - Only the default parameter set has been through layout.
 
 cfg_bank:
 
-- Not built yet for this block: coverage, formal proofs, mutants and the
-  gate-level tests.
-- Not tested: upsets in the unprotected registers (setup flag, read-data
-  register, status registers, sticky bits, counter, interrupt flop), voter
-  faults, and upsets while `rst_n` is low.
+- Not built yet for this block: formal proofs and mutants.
+- Not tested: voter faults, and upsets of the unprotected flops while
+  `rst_n` is low (in RTL simulation a value deposited into a flop held in
+  asynchronous reset lasts until the next edge, where the flop's reset
+  would override it at once).
+- The status registers' upset has no cover point (no checker sees the
+  status words); its test checks the word read.
 - `paddr` to `pslverr` and `pready` are combinational, as a zero-wait APB
   slave must be; the voters of read-only bits stay in the netlist (about 360
   cells at the defaults).
