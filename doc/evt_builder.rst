@@ -836,18 +836,20 @@ epoch and one for the true epoch after it; one word written with one wrong
 bit (an empty word, a status word); ``ring_level`` wrong for one cycle; one
 ``tmr_err`` pulse.
 
-One ``make coverage-evt_builder`` run merged 19 simulations: 98.1 % of the
-line points (577 of 588), 100 % of the branch points (174 of 174) and all
-50 cover points. The missed points, none of them excluded, are all the
-voter-refresh or enable arm of ``ns_tmr_reg``:
+One ``make coverage`` run (in CI, from a clean clone) merged 19
+simulations for this block: 98.0 % of the line points (580 of 592), 100 %
+of the branch points (174 of 174) and all 50 cover points. The missed
+points, none of them excluded, are all in ``ns_tmr_reg``, which the block's
+file list names and whose points in the integration builds therefore
+count here too:
 
 * the voter-refresh arm in instances whose enable is tied high, which
   therefore never refresh from their voters: the timestamp counter
   ``u_time_tmr`` (5 points, one per parameter set and build), and in the
   integration builds nibble_scrub's frame ring, memory command and
   pipeline token registers (5 points);
-* the enable arm of nibble_scrub's initialization flag in the integration
-  builds (1 point), since their bench top does not drive ``init_req``.
+* nibble_scrub's initialization flag in the integration builds (2 points),
+  since their bench top ties ``init_req`` low.
 
 Implementation
 ==============
