@@ -10,8 +10,8 @@ specification, file list, checkers, tests and layout settings.
 |---|---|---|---|---|
 | nibble_scrub | Hsiao SEC-DED engine with background scrubbing, TMR control state, initialization sweep | [doc/spec.rst](doc/spec.rst) | `rtl/rtl.f`, `rtl/chk.f` | `tests/model`, `tests/unit`, `tests/top`, `tests/formal`, `tests/mutants`, `tests/gate` |
 | evt_builder | packs detector hits into 32-bit buffer words, writes them through nibble_scrub's write port | [doc/evt_builder.rst](doc/evt_builder.rst) | `rtl/evt_builder/evt_builder.f`, `rtl/evt_builder/chk/chk.f` | `tests/evt_builder` (proofs in `tests/evt_builder/formal`), `tests/gate/test_gate_evt_builder.py` |
-| isqrt | pipelined non-restoring integer square root with valid/ready | [doc/isqrt.rst](doc/isqrt.rst) | `rtl/isqrt/isqrt.f`, `rtl/isqrt/chk/chk.f` | `tests/isqrt` |
-| cfg_bank | APB4 configuration register bank in TMR with voter refresh, write lock and upset monitor | [doc/cfg_bank.rst](doc/cfg_bank.rst) | `rtl/cfg_bank/cfg_bank.f`, `rtl/cfg_bank/chk/chk.f` | `tests/cfg_bank` |
+| isqrt | pipelined non-restoring integer square root with valid/ready | [doc/isqrt.rst](doc/isqrt.rst) | `rtl/isqrt/isqrt.f`, `rtl/isqrt/chk/chk.f` | `tests/isqrt`, `tests/gate/test_gate_isqrt.py` |
+| cfg_bank | APB4 configuration register bank in TMR with voter refresh, write lock and upset monitor | [doc/cfg_bank.rst](doc/cfg_bank.rst) | `rtl/cfg_bank/cfg_bank.f`, `rtl/cfg_bank/chk/chk.f` | `tests/cfg_bank`, `tests/gate/test_gate_cfg_bank.py` |
 
 The triple-modular-redundancy primitives (`ns_tmr_reg`, `ns_majority`, with
 their package `ns_tmr_pkg`) live in `rtl/common/` and are listed in every
@@ -52,7 +52,7 @@ fixed frame of slots:
 | `tests/model/`, `tests/unit/`, `tests/top/` | nibble_scrub's Python reference model (Hsiao code, write-back queue, SRAM, cycle-accurate top) and its cocotb benches |
 | `tests/formal/` | SymbiYosys harnesses and task files of nibble_scrub's proofs |
 | `tests/mutants/` | the mutant table (deliberate test bugs, planted only in copies of `rtl/`) and its runner |
-| `tests/gate/` | gate-level tests of the routed netlists (release check): `test_gate.py` for nibble_scrub, `test_gate_<block>.py` for a companion |
+| `tests/gate/` | gate-level tests of the routed netlists (release check): `test_gate.py` for nibble_scrub, `test_gate_<block>.py` for a companion (through `gate_runner.py`) |
 | `tests/<block>/` | a companion block's model and benches (evt_builder's proofs in `formal/`) |
 | `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere; none are needed yet, every stimulus comes from fixed seeds in the benches |
 | `doc/` | the specifications |
@@ -62,8 +62,8 @@ fixed frame of slots:
 ## Build and test
 
 Tools on `PATH`: Verilator 5.052 (with `verilator_coverage`), slang,
-Verible, Yosys (with `read_slang`), SymbiYosys with `yosys-smtbmc` and
-Yices, Python 3.11, make, g++; for the release checks also the OpenROAD
+Verible, Yosys (with `read_slang`), SymbiYosys with `yosys-smtbmc`, Yices
+and Bitwuzla, Python 3.11, make, g++; for the release checks also the OpenROAD
 flow scripts (`FLOW_HOME`), the sky130hd kit (`PDK_ROOT`) and Icarus
 Verilog. The Python test tools (cocotb 2.1.0, galois, pytest, pytest-xdist)
 go into a virtual environment in the build folder:
@@ -75,8 +75,8 @@ make lint test coverage elab formal mutants
 ```
 
 `bash .ci/run` does exactly that, from a clean clone, with nothing taken from
-the caller's home folder. From a clean clone it took 23 min 19 s on 8
-cores (120 tests; two layout runs shared the machine).
+the caller's home folder. From a clean clone it took 28 min 30 s on 8
+cores (144 tests; two layout runs shared the machine).
 
 Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 `make elab-evt_builder`, ...).
@@ -90,7 +90,7 @@ Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 | `make formal` | the SymbiYosys proofs of nibble_scrub (`tests/formal/*.sby`) and evt_builder (`tests/evt_builder/formal/*.sby`), one sby run per task with a time limit; fails unless every task's status says PASS |
 | `make mutants` | each of the 30 faults of `tests/mutants/mutants.tsv` planted in its own copy of `rtl/` and run against its test; a build error, time-out or stale line is no kill |
 | `make pnr` | the OpenROAD flow on sky130hd for every block, then `flow/pnr_check.py` on its reports (release check, not part of CI) |
-| `make gate` | nibble_scrub's gate-level tests on the netlist `make pnr` routed, in Icarus with the sky130hd cell models (release check, not part of CI) |
+| `make gate` | each block's gate-level tests (`tests/gate`) on the netlist `make pnr` routed, in Icarus with the sky130hd cell models (release check, not part of CI) |
 
 Slang-based tools need `--max-constexpr-steps 4000000` for the H-matrix
 constant function at `DATA_W` 64; the Makefile and flow settings pass it.
@@ -134,7 +134,7 @@ Companion blocks:
 | isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | equal for every result, stalls subtracted | `make test-isqrt` |
 | cfg_bank | single-replica upset in every configuration and lock bit | no output change, sticky bit set, counted once | all 514 bits at the defaults | `make test-cfg_bank` |
 | cfg_bank, evt_builder | TMR replicas after flattened synthesis | 3 replicas, 3 voters | 18 and 9 registers intact | `make elab` |
-| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 98.13 % (577 of 588), branches 100 % (174 of 174), 50 of 50 cover points | `make coverage-evt_builder` |
+| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.97 % (580 of 592), branches 100 % (174 of 174), 50 of 50 cover points | `make coverage-evt_builder` |
 | isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,170 of 1,170), branches 99.53 % (848 of 852), 39 of 39 cover points | `make coverage-isqrt` |
 | cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage-cfg_bank` |
 | evt_builder | key control properties | proved | 12 properties, 14 SymbiYosys tasks, all PASS (unbounded, k-induction), at reduced and full sizes | `make formal-evt_builder` |
@@ -158,25 +158,25 @@ block's constraint file sets them):
 | block | routed | router DRC | setup slack slow / fast | hold slack slow / fast | cells (of them tap cells) | flops | by |
 |---|---|---|---|---|---|---|---|
 | nibble_scrub | 3,496 nets, none unrouted | 0 | +4.755 / +6.521 ns | +0.614 / +0.118 ns | 4,781 (1,357) | 730 | `make pnr-nibble_scrub` |
+| evt_builder | 13,236 nets, none unrouted | 0 | +1.345 / +10.067 ns | +1.225 / +0.306 ns | 19,275 (5,976) | 3,274 | `make pnr-evt_builder` |
 | isqrt | 1,791 nets, none unrouted | 0 | +5.560 / +6.838 ns | +0.766 / +0.150 ns | 2,380 (748) | 387 | `make pnr-isqrt` |
-| cfg_bank | 8,648 nets, none unrouted | 0 | +2.366 / +5.736 ns | +0.948 / +0.228 ns | 11,426 (2,805) | 1,378 | `make pnr-cfg_bank` |
+| cfg_bank | 8,648 nets, none unrouted | 0 | +2.363 / +5.738 ns | +0.948 / +0.228 ns | 11,426 (2,805) | 1,378 | `make pnr-cfg_bank` |
 
-evt_builder's layout run (`make pnr-evt_builder`) had not finished when this
-revision landed: after global routing (13,907 nets, 20,048 cells with tap
-cells) the worst setup slack was +0.888 ns and the worst hold slack
-+0.373 ns over both corners, and detailed routing had reached 0 violations
-once and was routing again after the flow's repair step. Its sign-off check
-has not run, so it is not claimed here.
+`flow/pnr_check.py` read the reports of each run in the table and passed
+it. Cells count every placed cell but fill cells.
 
-`flow/pnr_check.py` read the reports of each run in the table and passed it. The gate-level
-tests (`make gate`) passed on nibble_scrub's routed netlist in Icarus with
-the sky130hd cell models (`-DFUNCTIONAL`, unit delays): started from X with
-`rst_n` low, all 25 control outputs (every output but `rd_data` and
-`mem_wdata`, which the specification leaves unreset) were known in every
-reset cycle and in the 64 cycles after it; then writes, reads, a single-bit
-error corrected and written back, a double-bit error flagged and not written
-back, and a scrub write-back, compared with the reference model in every
-cycle, grant-to-data latency 5 for every read.
+The gate-level tests (`make gate`) ran in Icarus with the sky130hd cell
+models (`-DFUNCTIONAL`, unit delays) on each block's routed netlist at its
+default parameters; each started from X with `rst_n` low and checked every
+control output known in every reset cycle and after it, then ran one
+top-level test against the block's model in every cycle:
+
+| block | from X through reset | top-level test | by |
+|---|---|---|---|
+| nibble_scrub | all 25 control outputs known (every output but `rd_data` and `mem_wdata`, which the specification leaves unreset), in every reset cycle and the 64 after it | writes, reads, a single-bit error corrected and written back, a double-bit error flagged and not written back, a scrub write-back; grant-to-data latency 5 for every read | `make gate-nibble_scrub` |
+| evt_builder | 7 control outputs known before the first edge, in 4 reset cycles and the 65 after release, `wr_req` low (`wr_data`, the unreset FIFO storage, left out) | hits on several channels and in one cycle, a loss burst with the writer stalled, skipped and spurious grants, an epoch boundary, a reset in operation; every granted word, address and `lost_count` as the model's; latency at most 253 cycles where the bound's conditions hold | `make gate-evt_builder` |
+| isqrt | `in_ready` and `out_valid` known and low in reset, then as the slot model after release (results, unreset, left out) | 2,687 results against `math.isqrt` in order: corner values at full rate, gaps, back-pressure, a full stall, resets with results in flight | `make gate-isqrt` |
+| cfg_bank | all 5 outputs known and at their reset values before the first edge, in 4 reset cycles and the 17 after release | 1,937 APB transfers against the register model in every cycle: every register kind, byte lanes and masks, error responses, lock and keys, back-to-back transfers, single-replica upsets forced on the netlist's replica nets, 28 resets in operation | `make gate-cfg_bank` |
 
 ## Known issues
 
@@ -280,6 +280,10 @@ cfg_bank:
 - A non-default table of reset values and masks cannot be given in the
   Makefile's parameter sets (a sized literal breaks the shell); the tests
   build one such set through pytest.
+
+All blocks: the gate-level tests run each netlist at its default parameters
+only, with unit delays (no SDF back-annotation), so they say nothing about
+timing; static timing is the layout flow's.
 
 Not built yet: the watchdog/safe-mode sequencer (safe_seq) and the
 housekeeping UART framer (hk_uart).
