@@ -75,8 +75,8 @@ make lint test coverage elab formal mutants
 ```
 
 `bash .ci/run` does exactly that, from a clean clone, with nothing taken from
-the caller's home folder. From a clean clone it took 28 min 30 s on 8
-cores (144 tests; two layout runs shared the machine).
+the caller's home folder. From a clean clone it took 25 min 19 s on 8
+cores (144 tests).
 
 Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 `make elab-evt_builder`, ...).
