@@ -44,9 +44,8 @@ def write_block_points(merged, block_files, out):
     """Writes the points of merged whose source file is one of block_files; fails if none is."""
     lines = merged.read_text(errors="replace").splitlines()
     kept = [lines[0]]
-    for line in lines[1:]:
-        fields = dict(item.split(VALUE_SEP, 1)
-                      for item in RECORD.match(line).group(1).split(FIELD_SEP) if item)
+    # records() checks every line and yields its points in file order, one a line.
+    for line, (fields, _count) in zip(lines[1:], records(merged)):
         if any(fields.get("f", "").endswith("/" + name) or fields.get("f") == name
                for name in block_files):
             kept.append(line)
@@ -82,7 +81,6 @@ def main():
     merged, user = args.out / "merged.dat", args.out / "cover_points.dat"
     every_point = args.out / "all_builds.dat"
     verilator_coverage("--write", str(every_point), *map(str, inputs))
-    records(every_point)
     block_files = listed_files(args.file_list) | listed_files(args.chk_list)
     write_block_points(every_point, block_files, merged)
     verilator_coverage("--write-info", str(args.out / "merged.info"), str(merged))
