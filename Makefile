@@ -167,9 +167,14 @@ test-%:
 	$(call clear_coverage,$*)
 	NS_BUILD_DIR=$(BUILD_ABS) $(PYTHON) -m pytest -n $(JOBS) -p no:cacheprovider $($*_TESTS)
 
-# Each fault of the table, planted in a copy of rtl/, must make its test fail.
+# Each fault of a block's table (tests/mutants/<block>.tsv), planted in a copy of rtl/, must
+# make its test fail; `make mutants` runs every table's faults in one pool of workers.
 mutants:
 	$(PYTHON) tests/mutants/run_mutants.py --build $(BUILD_ABS)/mutants --jobs $(JOBS)
+
+mutants-%:
+	$(PYTHON) tests/mutants/run_mutants.py --build $(BUILD_ABS)/mutants --jobs $(JOBS) \
+	  --table tests/mutants/$*.tsv
 
 # Merges what the test run wrote, so the suite runs once: `make test coverage`
 # (or `make coverage`) runs every test once; coverage-<block> runs that block's.

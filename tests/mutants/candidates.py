@@ -1,8 +1,11 @@
 """Lists the candidate lines for the mutant draw: every line of the unit files that holds an
 executable statement or part of one's expression inside an always block or a package function.
-candidates.txt holds its output as it was at the draw, kept so that the draw can be repeated."""
+<block>_candidates.txt holds its output as it was at the block's draw, kept so that the draw can
+be repeated. Without arguments it lists nibble_scrub's unit files (rtl/*.sv, rtl/common/*.sv);
+with a block's folder (rtl/<block>) the unit files of that folder, not its checkers."""
 
 import re
+import sys
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -37,7 +40,10 @@ def candidates(path):
 
 
 def main():
-    files = sorted((REPO / "rtl").glob("*.sv")) + sorted((REPO / "rtl" / "common").glob("*.sv"))
+    if len(sys.argv) > 1:
+        files = sorted((REPO / sys.argv[1]).glob("*.sv"))
+    else:
+        files = sorted((REPO / "rtl").glob("*.sv")) + sorted((REPO / "rtl" / "common").glob("*.sv"))
     for path in files:
         for number, text in candidates(path):
             print(f"{path.relative_to(REPO)}:{number}\t{text}")

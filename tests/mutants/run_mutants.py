@@ -1,4 +1,5 @@
-"""Plants each fault of mutants.tsv in its own copy of rtl/ and runs the test named for it.
+"""Plants each fault of a block's mutant table (tests/mutants/<block>.tsv) in its own copy of rtl/
+and runs the test named for it; all tables' mutants share one pool of workers.
 
 A mutant counts as killed only when its test fails on the faulty copy; a build error, a collection
 error, a wall-clock time-out or a table line that no longer matches the RTL is no kill and fails the
@@ -15,7 +16,7 @@ from dataclasses import dataclass
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).resolve().with_name("mutants.tsv")
+TABLES = Path(__file__).resolve().parent
 FIELDS = ("name", "file", "line", "kind", "test", "old", "new")
 KINDS = ("control", "data")
 NUM_MUTANTS = 30
@@ -35,23 +36,25 @@ class Mutant:
     old: str
     new: str
     waiver: str
+    block: str = ""
 
 
-def read_table():
+def read_table(table):
     mutants = []
-    for number, text in enumerate(TABLE.read_text().splitlines(), 1):
+    for number, text in enumerate(table.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
         if len(fields) not in (len(FIELDS), len(FIELDS) + 1):
-            sys.exit(f"mutants.tsv line {number}: {len(fields)} tab-separated fields")
+            sys.exit(f"{table.name} line {number}: {len(fields)} tab-separated fields")
         if fields[0] == FIELDS[0]:
             continue
         waiver = fields[len(FIELDS)] if len(fields) > len(FIELDS) else ""
         mutant = Mutant(*fields[:len(FIELDS)], waiver)
         mutant.line = int(mutant.line)
+        mutant.block = table.stem
         if mutant.kind not in KINDS or mutant.old == mutant.new:
-            sys.exit(f"mutants.tsv line {number}: bad kind or no change")
+            sys.exit(f"{table.name} line {number}: bad kind or no change")
         mutants.append(mutant)
     return mutants
 
@@ -79,7 +82,7 @@ def end_session(test):
 
 
 def run(mutant, build, timeout):
-    copy = build / mutant.name
+    copy = build / mutant.block / mutant.name
     if plant(mutant, copy) is None:
         return "stale: the old text is not on that line once"
     env = dict(os.environ, NS_RTL_ROOT=str(copy), NS_BUILD_DIR=str(copy / "build"))
@@ -106,22 +109,46 @@ def run(mutant, build, timeout):
     return f"pytest exit code {test.returncode}: no kill"
 
 
+def check_table(block, mutants, outcomes):
+    """The table's own rules and its outcomes: problems found, and the line to print."""
+    problems = []
+    if len(mutants) != NUM_MUTANTS:
+        problems.append(f"{block}: {len(mutants)} mutants in the table, {NUM_MUTANTS} required")
+    control = sum(mutant.kind == "control" for mutant in mutants)
+    if control * 2 < len(mutants):
+        problems.append(f"{block}: only {control} of {len(mutants)} mutants in control logic")
+    waived = 0
+    for mutant, outcome in zip(mutants, outcomes):
+        print(f"{block:12} {mutant.name:4} {mutant.kind:7} {mutant.file}:{mutant.line:<4} "
+              f"{outcome:32} {mutant.test}{'  (' + mutant.waiver + ')' if mutant.waiver else ''}")
+        if outcome == "survived" and mutant.waiver:
+            waived += 1
+        elif outcome != "killed":
+            problems.append(f"{block} {mutant.name}: {outcome}")
+        elif mutant.waiver:
+            problems.append(f"{block} {mutant.name}: killed, but the table waives it")
+    if waived > MAX_WAIVED:
+        problems.append(f"{block}: {waived} survivors waived, at most {MAX_WAIVED} allowed")
+    summary = f"mutants {block}: {outcomes.count('killed')} of {len(mutants)} killed, {waived} waived"
+    return problems, summary
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--table", type=Path, action="append",
+                        help="a block's table (repeatable); default: every tests/mutants/*.tsv")
     args = parser.parse_args()
-    mutants = read_table()
+    tables = args.table or sorted(TABLES.glob("*.tsv"))
+    if not tables:
+        sys.exit("mutants: no table found")
+    by_block = {table.stem: read_table(table) for table in tables}
+    mutants = [mutant for block in by_block.values() for mutant in block]
     # A termination (a cancelled CI job) stops the runner like an interrupt, which ends the
     # test sessions: they no longer share the runner's process group.
     signal.signal(signal.SIGTERM, lambda *_: sys.exit("mutants: terminated"))
-    problems = []
-    if len(mutants) != NUM_MUTANTS:
-        problems.append(f"{len(mutants)} mutants in the table, {NUM_MUTANTS} required")
-    control = sum(mutant.kind == "control" for mutant in mutants)
-    if control * 2 < len(mutants):
-        problems.append(f"only {control} of {len(mutants)} mutants in control logic")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         try:
             outcomes = list(pool.map(lambda mutant: run(mutant, args.build.resolve(),
@@ -131,20 +158,16 @@ def main():
             for test in list(RUNNING):
                 end_session(test)
             raise
-    waived = 0
-    for mutant, outcome in zip(mutants, outcomes):
-        print(f"{mutant.name:4} {mutant.kind:7} {mutant.file}:{mutant.line:<4} {outcome:32} "
-              f"{mutant.test}{'  (' + mutant.waiver + ')' if mutant.waiver else ''}")
-        if outcome == "survived" and mutant.waiver:
-            waived += 1
-        elif outcome != "killed":
-            problems.append(f"{mutant.name}: {outcome}")
-        elif mutant.waiver:
-            problems.append(f"{mutant.name}: killed, but the table waives it")
-    if waived > MAX_WAIVED:
-        problems.append(f"{waived} survivors waived, at most {MAX_WAIVED} allowed")
-    killed = outcomes.count("killed")
-    print(f"mutants: {killed} of {len(mutants)} killed, {waived} waived")
+    problems = []
+    summaries = []
+    start = 0
+    for block, block_mutants in by_block.items():
+        block_problems, summary = check_table(block, block_mutants,
+                                              outcomes[start:start + len(block_mutants)])
+        start += len(block_mutants)
+        problems += block_problems
+        summaries.append(summary)
+    print("\n".join(summaries))
     if problems:
         sys.exit("mutants: FAIL: " + "; ".join(problems))
 

@@ -88,7 +88,7 @@ Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 | `make coverage` | runs `make test` once; for each block (nibble_scrub, evt_builder, isqrt, cfg_bank) merges the coverage data of its builds with `verilator_coverage`, keeps the points of its own design and checker files, and fails below 90 % of line points or of branch points, or if any cover property of its specification's test plan was never hit (`flow/coverage.py`) |
 | `make elab` | `flow/elab.tcl` in Yosys for every block at each parameter set: no latch, no combinational loop, no undriven or multiply driven net (`check -assert`), and every TMR register still holds three replicas and three voters after flattened synthesis |
 | `make formal` | the SymbiYosys proofs of nibble_scrub (`tests/formal/*.sby`) and evt_builder (`tests/evt_builder/formal/*.sby`), one sby run per task with a time limit; fails unless every task's status says PASS |
-| `make mutants` | each of the 30 faults of `tests/mutants/mutants.tsv` planted in its own copy of `rtl/` and run against its test; a build error, time-out or stale line is no kill |
+| `make mutants` | each of the 30 faults of `tests/mutants/nibble_scrub.tsv` planted in its own copy of `rtl/` and run against its test; a build error, time-out or stale line is no kill |
 | `make pnr` | the OpenROAD flow on sky130hd for every block, then `flow/pnr_check.py` on its reports (release check, not part of CI) |
 | `make gate` | each block's gate-level tests (`tests/gate`) on the netlist `make pnr` routed, in Icarus with the sky130hd cell models (release check, not part of CI) |
 
