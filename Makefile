@@ -199,24 +199,29 @@ elab-%:
 formal: $(addprefix formal-,$(FORMAL_BLOCKS))
 
 # One sby run per task, so that each task's own time limit (in its .sby file)
-# counts from its start; FORMAL_KILL stops an sby that hangs after it. Every
-# task must leave a status file saying PASS: FAIL, UNKNOWN, TIMEOUT, ERROR or
-# a missing file fails the target.
+# counts from its start; FORMAL_KILL stops an sby that hangs after it. The
+# tasks run side by side, JOBS at a time, each on one core. Every task must
+# leave a status file saying PASS: FAIL, UNKNOWN, TIMEOUT, ERROR or a missing
+# file fails the target.
 FORMAL_KILL := 300
+formal_dir = $(BUILD_ABS)/formal/$(1)
 
 formal-%:
 	@[ -n "$($*_FORMAL)" ] || { echo "formal-$*: no proof files named"; exit 1; }
-	rm -rf $(BUILD_ABS)/formal/$* && mkdir -p $(BUILD_ABS)/formal/$*
-	@status=0; for sby in $($*_FORMAL); do \
-	  tasks=$$(sby --dumptasks $$sby) && [ -n "$$tasks" ] || { echo "$$sby: no tasks"; status=1; }; \
-	  for task in $$tasks; do \
-	    dir=$(BUILD_ABS)/formal/$*/$$(basename $$sby .sby)_$$task; \
-	    timeout $(FORMAL_KILL) sby -f -j $(JOBS) -d $$dir $$sby $$task > $$dir.log 2>&1; \
-	    result=$$(cat $$dir/status 2>/dev/null || echo MISSING); \
-	    echo "$$sby $$task: $$result"; \
-	    case "$$result" in PASS*) ;; *) status=1 ;; esac; \
-	  done; \
-	done; exit $$status
+	rm -rf $(call formal_dir,$*) && mkdir -p $(call formal_dir,$*)
+	@for sby in $($*_FORMAL); do \
+	  tasks=$$(sby --dumptasks $$sby) && [ -n "$$tasks" ] || { echo "$$sby: no tasks" >&2; exit 1; }; \
+	  for task in $$tasks; do echo "$$sby $$task"; done; \
+	done > $(call formal_dir,$*)/tasks
+	@xargs -P $(JOBS) -L 1 sh -c 'dir=$(call formal_dir,$*)/$$(basename $$0 .sby)_$$1; \
+	  timeout $(FORMAL_KILL) sby -f -j 1 -d $$dir $$0 $$1 > $$dir.log 2>&1; true' \
+	  < $(call formal_dir,$*)/tasks
+	@status=0; while read -r sby task; do \
+	  dir=$(call formal_dir,$*)/$$(basename $$sby .sby)_$$task; \
+	  result=$$(cat $$dir/status 2>/dev/null || echo MISSING); \
+	  echo "$$sby $$task: $$result"; \
+	  case "$$result" in PASS*) ;; *) status=1 ;; esac; \
+	done < $(call formal_dir,$*)/tasks; exit $$status
 
 # Release checks, outside CI: the layout flow with its sign-off check, then the
 # gate-level tests of the routed netlist.
