@@ -23,7 +23,10 @@ usable alone: its own top module ``isqrt``, its own package, no TMR and no
 memory. The root is found by the non-restoring algorithm, ``BITS_PER_CYCLE``
 root bits per pipeline stage, fully pipelined with a valid/ready handshake
 on both sides: one result per cycle whenever the output is ready, results in
-order, each with the tag it was given.
+order, each with the tag it was given. A two-entry output buffer decouples
+the sides, so that ``in_ready`` and ``out_valid`` both come from flops and no
+combinational path runs from ``out_ready`` to ``in_ready``: a chain of such
+blocks adds no ready path from one to the next.
 
 One clock, ``clk``. One reset, ``rst_n``, active low, asserted
 asynchronously; its deassertion must be synchronous to ``clk`` (the system's
@@ -53,7 +56,8 @@ name               value                         default     meaning
 ``PART_REM_W``     ``ROOT_W + 2``                18          partial remainder, two's
                                                              complement
 ``NUM_STAGES``     ``ROOT_W / BITS_PER_CYCLE``   8           iteration stages
-``LATENCY``        ``NUM_STAGES + 1``            9           cycles, accept to result
+``LATENCY``        ``NUM_STAGES + 1``            9           cycles, accept to result when
+                                                             the output buffer is empty
 =================  ============================  ==========  ==================================
 
 An illegal parameter set stops elaboration with a message naming the rule.
@@ -63,9 +67,10 @@ takes the parameters checks them.
 Ports
 =====
 
-``out_valid`` and the three result outputs come from flops. ``in_ready`` is
-combinational: a flop (the accept enable) AND ``!out_valid || out_ready``,
-so a path runs from ``out_ready`` to ``in_ready`` through two gates.
+``in_ready``, ``out_valid`` and the three result outputs come straight from
+flops. ``out_ready`` and ``in_valid`` reach only flop inputs (the buffer's
+control, its data enables and stage 1's valid bit); no port reaches an
+output port through logic.
 
 =================  =====  ==============  ==============================================
 port               dir    width           meaning
@@ -160,19 +165,20 @@ Pipeline
 
 ::
 
-      in_radicand, in_tag                                 advance (to every register)
-      in_valid && in_ready        R = 0, Q = 0        <---------------------------+
-          |                                                                      |
-   +------v-------+     +--------------+            +--------------+      +------+-------+
-   | sq_stage 1   |     | sq_stage 2   |            | sq_stage S   |      | sq_fix       |
-   | iterations   |---->| iterations   |--> ... --->| iterations   |----->| correction   |
-   | 1 .. B       |     | B+1 .. 2B    |            | n-B+1 .. n   |      | R < 0 ?      |
-   | [valid, R,   |     | [valid, R,   |            | [valid, R,   |      |  R + 2Q + 1  |
-   |  Q, x, tag]  |     |  Q, x, tag]  |            |  Q, tag]     |      | [out regs]   |
-   +--------------+     +--------------+            +--------------+      +------+-------+
-                                                                                 |
-          B = BITS_PER_CYCLE, S = NUM_STAGES = ROOT_W / B          out_valid, out_root,
-                                                                   out_rem, out_tag
+      in_radicand, in_tag                               advance = in_ready (to every stage register)
+      in_valid && in_ready        R = 0, Q = 0        <-----------------------------+
+          |                                                                        |
+   +------v-------+     +--------------+            +--------------+      +--------+---------+
+   | sq_stage 1   |     | sq_stage 2   |            | sq_stage S   |      | sq_fix           |
+   | iterations   |---->| iterations   |--> ... --->| iterations   |----->| correction       |
+   | 1 .. B       |     | B+1 .. 2B    |            | n-B+1 .. n   |      | R < 0 ? R + 2Q+1 |
+   | [valid, R,   |     | [valid, R,   |            | [valid, R,   |      | output buffer:   |
+   |  Q, x, tag]  |     |  Q, x, tag]  |            |  Q, tag]     |      | [first] [second] |
+   +--------------+     +--------------+            +--------------+      | [ready]          |
+                                                                          +--------+---------+
+          B = BITS_PER_CYCLE, S = NUM_STAGES = ROOT_W / B                          |
+                                                                     out_valid, out_root,
+                                                                     out_rem, out_tag
 
 Inside one stage, ``BITS_PER_CYCLE`` iterations follow each other
 combinationally between the previous stage's register (or the input ports,
@@ -190,14 +196,58 @@ constants and are narrow (``j + 2`` bits), so the input ports' delay is not
 added to a full-width adder chain. Pairs beyond ``x`` (the
 ``FRAC_BITS`` zero pairs) are zeros shifted in from below.
 
+Output buffer
+-------------
+
+``sq_fix`` corrects the last stage's remainder and writes the result into a
+two-entry buffer. The first entry drives the outputs; the second (the skid
+entry) takes a result that leaves the last stage while the first is held by
+``out_ready`` low. A flop, ``ready``, holds "the skid entry is empty"; it is
+``in_ready`` and the pipeline's ``advance``::
+
+                       corrected result (R + 2Q + 1 if R < 0)
+                                 |
+                   +-------------+--------------+
+                   |                            |
+                   v                            v
+             +-----------+   older first   +-----------+
+             |  second   |---------------->|  first    |----> out_valid, out_root,
+             |  (skid)   |                 |  entry    |      out_rem, out_tag
+             +-----+-----+                 +-----+-----+
+                   |  empty                      ^ taken when out_valid && out_ready
+                   v                             |
+              [ready flop] ----> in_ready, advance of every stage
+
+========================  ==================================================
+event in a cycle          effect at the clock edge
+========================  ==================================================
+``ready`` high and the    the result enters the first entry if it is empty
+last stage holds a        or taken in this cycle, else the skid entry
+result (a push)
+first entry taken or      it takes the skid entry's result if there is one
+empty                     (the older), else the pushed one, else empties
+skid entry full and the   the skid entry holds; ``ready`` stays low
+first entry not taken
+========================  ==================================================
+
+``ready`` loads "the skid entry will be empty" every cycle, so it is high
+exactly when the buffer holds fewer than two results. A bubble leaving the
+last stage enters neither entry: the buffer holds results only.
+
 Latency
 =======
 
 ``LATENCY = ROOT_W / BITS_PER_CYCLE + 1`` cycles: ``NUM_STAGES`` stage
-registers and the output register. A radicand accepted in cycle ``t``
+registers and the buffer's first entry. A radicand accepted in cycle ``t``
 (``in_valid`` and ``in_ready`` high in cycle ``t``) gives its result on the
-outputs in cycle ``t + LATENCY`` when nothing stalls, and ``s`` cycles later
-when the pipeline stalls for ``s`` cycles in between.
+outputs in cycle ``t + LATENCY`` when ``in_ready`` stays high in between and
+the result ahead of it has been taken by then. The skid entry adds no cycle:
+a result enters it only when it would otherwise wait.
+
+In general, with ``e`` the cycle in which the result leaves the last stage
+(the ``NUM_STAGES``-th cycle after ``t`` with ``in_ready`` high), it is on
+the outputs from cycle ``e + 1``, or from the cycle after the result ahead of
+it is taken, whichever is later.
 
 Latency in cycles for the tested parameter sets (every one is legal):
 
@@ -215,6 +265,12 @@ Latency in cycles for the tested parameter sets (every one is legal):
 The defaults are in bold. An odd ``ROOT_W`` allows only ``BITS_PER_CYCLE``
 = 1; a ``ROOT_W`` of 2 modulo 4 allows 1 and 2.
 
+Throughput: one radicand per cycle in and one result per cycle out while
+``out_ready`` stays high. ``in_ready`` falls only when the buffer holds two
+results, which takes a cycle with ``out_ready`` low; once ``out_ready`` is
+high again, ``in_ready`` is high from the next cycle on and the outputs
+deliver a result in every cycle in between (the skid entry's).
+
 Handshake
 =========
 
@@ -224,16 +280,14 @@ ready of that side are sampled high, and at no other time.
 Rules
 -----
 
-* **Advance.** In every cycle the pipeline either advances as a whole or
-  holds as a whole: ``advance = !out_valid || out_ready``. Every stage
-  register and the output register load at the end of an advancing cycle;
-  none loads otherwise. A stall is a cycle with ``out_valid`` high and
-  ``out_ready`` low, and only such a cycle holds the pipeline.
-* **in_ready** = accept enable AND ``advance``. The accept enable is low in
-  reset and high from cycle 0 on. ``in_ready`` never depends on
-  ``in_valid``. An advancing cycle loads stage 1 with ``in_valid`` as its
-  valid bit; a cycle with ``in_valid`` low sends a bubble.
-* **out_valid** comes from the output register and never depends on
+* **Advance.** ``advance = in_ready``, a flop: high when the buffer holds
+  fewer than two results. In every cycle the stages either all load
+  (``advance`` high) or all hold. ``in_ready`` never depends on ``in_valid``
+  or, in the same cycle, on ``out_ready``.
+* **in_ready** is low in reset and in cycle 0 high. An advancing cycle loads
+  stage 1 with ``in_valid`` as its valid bit; a cycle with ``in_valid`` low
+  sends a bubble.
+* **out_valid** comes from the buffer's first entry and never depends on
   ``out_ready`` in the same cycle. Once raised, it stays high with
   ``out_root``, ``out_rem`` and ``out_tag`` unchanged until the cycle in
   which ``out_ready`` is high.
@@ -245,79 +299,102 @@ Rules
 * **Order and count.** Every accepted radicand produces exactly one result,
   in acceptance order, with its own tag. Nothing is created, lost or
   duplicated by back-pressure.
-* **Bubbles keep their places.** A stall freezes the whole pipeline,
-  bubbles included; it does not squeeze them out, and it adds no bubble of
-  its own. A stall of ``s`` cycles delays every result in flight by exactly
-  ``s`` cycles. While ``out_ready`` stays high the block delivers one result
-  per cycle for one radicand offered per cycle.
-* **Output data between results.** The output register loads its data only
-  with a valid result, so ``out_root``, ``out_rem`` and ``out_tag`` keep the
-  last result while ``out_valid`` is low. Before the first result after
-  reset they are undefined.
-
-The freeze costs throughput only when bubbles and back-pressure meet; in
-return ``in_ready`` needs no ready chain through the stages (two gates from
-``out_ready``), and the block is, cycle for cycle, a shift register of
-``LATENCY`` slots that moves whenever ``advance`` is high. A reference
-model needs nothing more.
+* **Back-pressure.** The buffer absorbs two results: the one on the outputs
+  and one more, which the pipeline hands over in a cycle with ``out_valid``
+  high and ``out_ready`` low. From the next cycle the pipeline holds, bubbles
+  included, until the cycle after ``out_ready`` is sampled high with the
+  buffer full. Bubbles that leave the last stage while ``advance`` is high
+  vanish, so the buffer closes gaps between results.
+* **Output data between results.** The first entry loads its data only with
+  a valid result, so ``out_root``, ``out_rem`` and ``out_tag`` keep the last
+  result while ``out_valid`` is low. Before the first result after reset
+  they are undefined.
 
 Back-pressure
 -------------
 
 An example with ``LATENCY`` = 3 (``RADICAND_W`` 16, ``BITS_PER_CYCLE`` 4,
-``FRAC_BITS`` 0): stage 1, stage 2, output. The source offers A to F with a
-gap in cycle 2; the consumer holds ``out_ready`` low in cycles 4, 5 and 7.
-A dot is a bubble; ``(B)`` is data held with ``out_valid`` low::
+``FRAC_BITS`` 0): stage 1, stage 2, the first entry. The source offers A to F
+with a gap in cycle 2; the consumer holds ``out_ready`` low in cycles 4, 5, 6
+and 9. A dot is a bubble or an empty entry; ``(F)`` is data held with
+``out_valid`` low::
 
-   cycle        0   1   2   3   4   5   6   7   8   9  10  11  12
-   in_valid     1   1   0   1   1   1   1   1   1   0   0   0   0
-   in data      A   B   .   C   D   D   D   E   F   .   .   .   .
-   in_ready     1   1   1   1   0   0   1   1   1   1   1   1   1
-   advance      1   1   1   1   0   0   1   1   1   1   1   1   1
-   stage 1      .   A   B   .   C   C   C   D   E   F   .   .   .
-   stage 2      .   .   A   B   .   .   .   C   D   E   F   .   .
-   out_valid    0   0   0   1   1   1   1   0   1   1   1   1   0
-   out data     .   .   .   A   B   B   B  (B)  C   D   E   F  (F)
-   out_ready    1   1   1   1   0   0   1   0   1   1   1   1   1
+   cycle        0   1   2   3   4   5   6   7   8   9  10  11  12  13
+   in_valid     1   1   0   1   1   1   1   1   1   0   0   0   0   0
+   in data      A   B   .   C   D   E   F   F   F   .   .   .   .   .
+   in_ready     1   1   1   1   1   1   0   0   1   1   0   1   1   1
+   stage 1      .   A   B   .   C   D   E   E   E   F   .   .   .   .
+   stage 2      .   .   A   B   .   C   D   D   D   E   F   F   .   .
+   out_valid    0   0   0   1   1   1   1   1   1   1   1   1   1   0
+   out data     .   .   .   A   B   B   B   B   C   D   D   E   F  (F)
+   skid entry   .   .   .   .   .   .   C   C   .   .   E   .   .   .
+   out_ready    1   1   1   1   0   0   0   1   1   0   1   1   1   1
 
 A, accepted in cycle 0, is out in cycle 3 (0 + ``LATENCY``). B reaches the
-outputs in cycle 4; with ``out_ready`` low in cycles 4 and 5 it holds, the
-pipeline freezes with its bubble in stage 2, and B is taken in cycle 6. D waits on ``in_ready`` in cycles 4 and 5 and is
-accepted in cycle 6. C, accepted in cycle 3, is out in cycle 8: three cycles
-plus the two stall cycles. In cycle 7 ``out_ready`` is low but
-``out_valid`` is too, so the pipeline advances: only a valid result can
-stall it.
+outputs in cycle 4 and is held there until cycle 7. The pipeline still
+advances in cycles 4 and 5: the bubble behind B leaves stage 2 in cycle 4
+and vanishes, and C, which leaves stage 2 in cycle 5, goes into the skid
+entry. With two results buffered, ``in_ready`` is low in cycles 6 and 7 and
+the pipeline holds; F waits. B is taken in cycle 7, C moves to the first
+entry, and ``in_ready`` is high again in cycle 8, where D leaves stage 2
+straight into the first entry as C is taken: no cycle without a result at
+the outputs. In cycle 9 ``out_ready`` is low once more while E leaves stage
+2: E waits in the skid entry and ``in_ready`` is low for cycle 10 alone.
 
 Cycle-accurate rule
 -------------------
 
-Number the slots 1 to ``LATENCY`` (stage 1 to ``NUM_STAGES``, then the
-output register), each a valid bit with its data. In every cycle after
+Number the stage slots 1 to ``NUM_STAGES``, each a valid bit with its data,
+and hold the buffer as a queue of at most two results. In every cycle after
 reset:
 
-1. ``advance = !slot[LATENCY].valid || out_ready``;
-   ``in_ready = advance``; the outputs show ``slot[LATENCY]``.
-2. At the clock edge, if ``advance``: slot ``i+1`` takes slot ``i`` for
-   every ``i``, and slot 1 takes ``in_valid`` with the result that
+1. ``in_ready = advance`` = (the queue holds fewer than two results at the
+   start of the cycle); ``out_valid`` = (the queue is not empty) and the
+   outputs show its head.
+2. At the clock edge: if ``out_valid`` and ``out_ready``, the head leaves
+   the queue. Then, if ``advance``: the result in slot ``NUM_STAGES``, if
+   valid, joins the queue at its tail; slot ``i+1`` takes slot ``i`` for
+   every ``i``; and slot 1 takes ``in_valid`` with the result that
    ``in_radicand`` and ``in_tag`` will produce. The output data keep their
-   old value when the incoming slot is a bubble.
+   old value while the queue is empty.
 
 Reset
 =====
 
-``rst_n`` low clears at once the valid bit of every stage, ``out_valid``
-and the accept enable, so ``in_ready`` and ``out_valid`` are low during
+``rst_n`` low clears at once the valid bit of every stage, both buffer
+entries and the ready flop, so ``in_ready`` and ``out_valid`` are low during
 reset and radicands in flight are discarded. No transfer happens in a cycle
 with ``rst_n`` low. **Cycle 0** begins at the first rising edge of ``clk``
-at which ``rst_n`` is sampled high; from cycle 0 the pipeline is empty and
-``in_ready`` is high. Data registers (partial remainders, roots, radicand
-bits, tags, the result outputs) are not reset: nothing reads them before a
-valid bit says they are loaded.
+at which ``rst_n`` is sampled high; from cycle 0 the pipeline and the buffer
+are empty and ``in_ready`` is high. Data registers (partial remainders,
+roots, radicand bits, tags, both buffer entries' results) are not reset:
+nothing reads them before a valid bit says they are loaded.
 
-The block holds no TMR. One upset in a valid bit creates or loses one
-result (the bound checkers report it in simulation); one upset in a data
-register gives one wrong result; one upset in the accept enable holds
-``in_ready`` low for one cycle.
+Upsets
+------
+
+The block holds no TMR: its only control state is its valid bits and the
+ready flop, and one upset there costs at most one result, which the bound
+checkers report in simulation. The block never locks up: the rules above
+leave any combination of its control flops within a cycle of ``out_ready``
+high, so from the next result on it works as specified, without a reset.
+
+=======================  ===================================================
+upset in                 effect
+=======================  ===================================================
+a stage's valid bit      one result created (from the stage's stale data)
+                         or one lost
+the first entry's valid  set: one result created, the stale first entry
+(``out_valid``)          shown again; cleared: the shown result lost
+the skid entry's valid   set: a stale result shown after the first entry's,
+                         or in place of the one that leaves the last stage
+                         in that cycle; cleared: the result it held lost
+the ready flop           cleared: the stages and ``in_ready`` hold one
+                         cycle, nothing lost; set with the buffer full: the
+                         result that leaves the last stage in that cycle is
+                         lost (or takes the skid entry's place)
+a data register          one wrong result, in its place and order
+=======================  ===================================================
 
 Units and interfaces
 ====================
@@ -338,8 +415,10 @@ sq_pkg      parameter rules, derived widths, latency, operand suffixes, the
             structs (``sq_types``, a parameterized class used only as a
             namespace for typedefs)
 sq_stage    ``BITS_PER_CYCLE`` iterations and the stage register with its valid
-sq_pipe     accept enable, ``in_ready``, the stage chain from the input ports
-sq_fix      final remainder correction, ``advance``, the output register
+sq_pipe     ``in_ready`` (the ready flop's value), the stage chain from the
+            input ports
+sq_fix      final remainder correction, the two-entry output buffer, the
+            ready flop (``advance``)
 isqrt       top, wiring only
 ==========  ====================================================================
 
@@ -362,7 +441,8 @@ signal                     type              meaning
 =========================  ================  ===================================
 ``pipe_fix_valid_l``       1                 the last stage holds a radicand
 ``pipe_fix_raw_l``         ``raw_result_t``  its root and uncorrected remainder
-``fix_pipe_advance_o``     1                 ``!out_valid || out_ready``
+``fix_pipe_advance_o``     1                 the ready flop: the buffer holds
+                                             fewer than two results
 =========================  ================  ===================================
 
 Unit port lists (every unit takes ``RADICAND_W``, ``FRAC_BITS``,
@@ -394,8 +474,9 @@ number, 1 to ``NUM_STAGES``)::
 
 Instance names: ``u_pipe`` and ``u_fix`` in ``isqrt``; stage ``k`` is
 ``u_pipe.gen_stage[k].u_stage`` (``k`` from 1), its registers ``valid_q``
-and ``partial_q``. In ``sq_pipe`` the accept enable is ``accept_en_q``;
-in ``sq_fix`` the output registers are ``valid_q`` and ``result_q``.
+and ``partial_q``. In ``sq_fix`` the first entry is ``valid_q`` and
+``result_q``, the skid entry ``skid_valid_q`` and ``skid_q``, the ready flop
+``ready_q``.
 
 Assertions
 ==========
@@ -409,12 +490,13 @@ checker           properties
 ================  ==================================================================
 sq_io_chk         upstream holds a raised ``in_valid`` with stable radicand and tag
 (``isqrt``)       until ``in_ready``; ``out_valid`` holds with stable outputs until
-                  ``out_ready``; ``in_ready`` low in reset and equal to
-                  ``!out_valid || out_ready`` from cycle 0; results counted out never
-                  exceed radicands counted in, and the difference equals the
-                  checker's own count of accepted radicands in flight (at most
-                  ``LATENCY``); ``out_valid`` is high exactly ``LATENCY``
-                  advancing cycles after each transfer in; each result carries
+                  ``out_ready``; ``in_ready`` low in reset and, from cycle 0, high
+                  exactly when the checker's own copy of the buffer (the queue of
+                  the cycle-accurate rule) holds fewer than two results; results
+                  counted out never exceed radicands counted in, and the difference
+                  equals the checker's own count of accepted radicands in flight (at
+                  most ``LATENCY + 1``); each result is on the outputs in the cycle
+                  the cycle-accurate rule gives; each result carries
                   the tag of its radicand and ``out_root**2 + out_rem`` equals
                   its radicand times ``4**FRAC_BITS``, with ``out_rem <= 2*out_root``
 sq_pipe_chk       radicands into stage 1 minus those handed to ``sq_fix`` equals
@@ -426,8 +508,11 @@ sq_stage_chk      a valid stage register holds ``-(2Q+1) <= R <= 2Q`` and the la
                   ``advance``
 sq_fix_chk        a valid result has ``0 <= out_rem <= 2*out_root``; it is the raw
 (``sq_fix``)      remainder, plus ``2Q+1`` if that was negative, with root and tag
-                  unchanged; a bubble clears ``out_valid`` and leaves the result
-                  outputs as they were; ``advance`` is ``!out_valid || out_ready``
+                  unchanged; the buffer is a queue of at most two: the skid entry
+                  full only with the first entry full, results out in the order
+                  they left the last stage, none lost or created; ``advance`` is
+                  high exactly when the skid entry is empty, and the outputs change
+                  only when the first entry loads a result
 ================  ==================================================================
 
 Verification
@@ -524,8 +609,9 @@ Implementation
 
 sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
 fast (ff, -40 C, 1.95 V) corners, an input and output delay of 30 % of the
-period on every port. The ``out_ready`` to ``in_ready`` path has the
-remaining 40 %. The critical path is a stage: ``BITS_PER_CYCLE`` dependent
+period on every port. No path runs from an input port to an output port;
+``out_ready`` has the remaining 70 % to the buffer's control and data
+enables. The critical path is a stage: ``BITS_PER_CYCLE`` dependent
 add/subtracts of up to ``PART_REM_W`` bits, each waiting for the sign of
 the one before. The 50 MHz target applies at the defaults, where the
 layout run is made; other parameter sets (the longest stage is

@@ -1,5 +1,5 @@
 # isqrt timing: clk at 50 MHz. Outside the block: 30 % of the period on every
-# input and every output, so the out_ready to in_ready path has the other 40 %.
+# input and every output. Every output comes from a flop; no port-to-port path.
 current_design isqrt
 
 set clk_period 20.0

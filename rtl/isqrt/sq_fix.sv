@@ -1,6 +1,7 @@
-// Final remainder correction and the output register. A negative last
-// remainder is X - (Q+1)**2, so adding 2Q+1 gives X - Q**2. The output
-// register's state also decides whether the whole pipeline advances.
+// Final remainder correction and the two-entry output buffer. A negative last
+// remainder is X - (Q+1)**2, so adding 2Q+1 gives X - Q**2. The second entry
+// takes the result that arrives while the first is held, so the pipeline's
+// advance and in_ready come from a flop and never from out_ready.
 module sq_fix
   import sq_pkg::*;
 #(
@@ -45,13 +46,22 @@ module sq_fix
   // The correction 2Q+1 is {Q, 1}.
   localparam logic CORRECTION_LSB = 1'b1;
 
+  // First entry (the outputs), second entry (the skid) and the ready flop.
   logic                valid_q;
   result_t             result_q;
+  logic                skid_valid_q;
+  result_t             skid_q;
+  logic                ready_q;
   result_t             result_next;
+  result_t             first_next;
   logic                rem_negative;
   logic    [REM_W-1:0] rem_corrected;
-  logic                advance;
-  logic                data_en;
+  logic                push;
+  logic                first_free;
+  logic                result_waiting;
+  logic                first_en;
+  logic                skid_en;
+  logic                skid_valid_next;
 
   always_comb begin
     rem_negative = pipe_fix_raw_l.rem[PART_REM_W-1];
@@ -67,29 +77,55 @@ module sq_fix
     result_next.tag  = pipe_fix_raw_l.tag;
   end
 
-  // Only a valid result that is not being taken holds the pipeline.
+  // The pipeline advances only while ready_q is high, which means the second
+  // entry is empty; a result then leaves the last stage into the buffer. The
+  // first entry is free when empty or taken in this cycle, and refills from
+  // the second entry, which holds the older result, before the pipeline.
   always_comb begin
-    advance = !valid_q || out_ready;
-    data_en = advance && pipe_fix_valid_l;
+    push            = ready_q && pipe_fix_valid_l;
+    first_free      = !valid_q || out_ready;
+    result_waiting  = skid_valid_q || push;
+    first_en        = first_free && result_waiting;
+    skid_en         = push && !first_free;
+    skid_valid_next = result_waiting && !first_free;
+    if (skid_valid_q) begin
+      first_next = skid_q;
+    end else begin
+      first_next = result_next;
+    end
   end
 
+  // ready_q is the registered "second entry empty", low in reset, so nothing
+  // enters the pipeline while its stages are held in reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
-    end else if (advance) begin
-      valid_q <= pipe_fix_valid_l;
+      valid_q      <= 1'b0;
+      skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
+    end else begin
+      if (first_free) begin
+        valid_q <= result_waiting;
+      end
+      skid_valid_q <= skid_valid_next;
+      ready_q      <= !skid_valid_next;
     end
   end
 
   // Loaded only with a valid result: the outputs keep the last one between results.
   always_ff @(posedge clk) begin
-    if (data_en) begin
-      result_q <= result_next;
+    if (first_en) begin
+      result_q <= first_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_en) begin
+      skid_q <= result_next;
     end
   end
 
   always_comb begin
-    fix_pipe_advance_o = advance;
+    fix_pipe_advance_o = ready_q;
     out_valid          = valid_q;
     out_root           = result_q.root;
     out_rem            = result_q.rem;

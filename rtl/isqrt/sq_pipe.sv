@@ -1,6 +1,6 @@
 // The chain of square-root stages from the input ports to the last stage
-// register, with the accept enable and in_ready. Every stage register loads
-// on advance and holds otherwise, so a stall freezes the chain, bubbles too.
+// register, and in_ready. Every stage register loads on advance and holds
+// otherwise; advance is sq_fix's ready flop, high while its buffer has room.
 module sq_pipe
   import sq_pkg::*;
 #(
@@ -44,21 +44,12 @@ module sq_pipe
   // this cycle, with the recurrence's starting values R = 0, Q = 0.
   logic     [NUM_STAGES:0] stage_next_valid_k;
   partial_t [NUM_STAGES:0] stage_next_partial_k;
-  logic                    accept_en_q;
 
-  // Low in reset and high from cycle 0, so nothing is taken while the
-  // stages are held in reset. Reloaded every cycle, an upset lasts one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accept_en_q <= 1'b0;
-    end else begin
-      accept_en_q <= 1'b1;
-    end
-  end
-
+  // Stage 1 loads only on advance, which is low in reset and in the cycle
+  // before cycle 0, so in_valid needs no gate of its own.
   always_comb begin
-    in_ready                         = accept_en_q && fix_pipe_advance_o;
-    stage_next_valid_k[0]            = in_valid && accept_en_q;
+    in_ready                         = fix_pipe_advance_o;
+    stage_next_valid_k[0]            = in_valid;
     stage_next_partial_k[0].rem      = '0;
     stage_next_partial_k[0].root     = '0;
     stage_next_partial_k[0].radicand = in_radicand;
