@@ -5,6 +5,18 @@ foreach corner $::env(CORNERS) {
   foreach check {setup hold} min_max {-max -min} {
     puts $report [format "%s_slack %s %.3f" $check $corner [sta::worst_slack -corner $corner $min_max]]
   }
+  # The worst setup path over every path group (the worst of each group, then
+  # the least slack of those), by its start and end pins.
+  set worst ""
+  foreach path_end [find_timing_paths -path_delay max -corner $corner -group_path_count 1] {
+    if {$worst eq "" || [get_property $path_end slack] < [get_property $worst slack]} {
+      set worst $path_end
+    }
+  }
+  if {$worst ne ""} {
+    puts $report [format "setup_path %s %.3f %s %s" $corner [get_property $worst slack] \
+      [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]]
+  }
 }
 # A signal net with two or more pins and no wire was left unrouted.
 set nets 0
