@@ -409,13 +409,32 @@ would overwrite data a client wrote after the read that found the error. In
 the cycle of each in-range client write's memory access (W+1), its address,
 the write snoop, is compared with:
 
-* the tokens in stages D, C and S, whose ``wb_ok`` is cleared on a match
+* the tokens in stages C and S, whose ``wb_ok`` is cleared on a match
   (the S token's match also clears ``wb_ok`` in the result moving into the
   queue in that very cycle);
 * every queue entry, which is killed on a match.
 
-A token in stage M in cycle W+1 cannot exist: that cycle's memory access is
-the write itself.
+No read token is in stage M or D in cycle W+1, at any legal ``FRAME_LEN``:
+the access in stage M is the write itself, and stage D holds the command of
+the slot before the write slot, the write-back slot at ``FRAME_LEN`` 4 or an
+idle slot above it, neither of which issues a read. So the snoop is not
+compared with those stages. Which reads the compare must see follows from
+the slot order alone; the top-level checker asserts that no write snoop
+meets a valid read token in stage M or D, so a change of slot order that
+puts a read there fails every test that writes, instead of letting a scrub
+write-back overwrite newer client data.
+
+In cycle W+1 each stage holds the command of the slot that many cycles
+back:
+
+=======  ====================  ==========================  ==========================
+stage    issued in             ``FRAME_LEN`` 4             ``FRAME_LEN`` 5
+=======  ====================  ==========================  ==========================
+M        W                     the write itself            the write itself
+D        W-1, the last phase   write-back: no read token   idle: no read token
+C        W-2                   scrub read                  write-back: no read token
+S        W-3                   client read                 scrub read
+=======  ====================  ==========================  ==========================
 
 Exact write-back slot
 ---------------------
@@ -1008,7 +1027,8 @@ ns_top_chk       request held with stable address and data until its grant
                  writes only in the cycle after a write-back slot, each of
                  ``INIT_DATA`` with a zero syndrome to the next address from
                  0; ``init_done`` exactly two cycles after ``init_busy``'s
-                 last high cycle
+                 last high cycle; no write snoop meets a valid read token in
+                 stage M or D (the slot order the snoop compare relies on)
 ===============  ==============================================================
 
 Verification

@@ -1,8 +1,8 @@
 // Fixed-depth read correction pipeline: stage D (read data on the pins),
 // C (captured codeword), S (raw codeword and syndrome), with the result
 // decoded combinationally from S, with the index of the flipped bit. Every read
-// token takes the same three cycles; the write snoop clears wb_ok of any token
-// of the written address.
+// token takes the same three cycles; the write snoop clears wb_ok of the C and
+// S tokens of the written address.
 module ns_ecc_pipe
   import ns_pkg::*;
   import ns_tmr_pkg::*;
@@ -52,7 +52,6 @@ module ns_ecc_pipe
   token_t                    token_c_next;
   token_t                    token_s_next;
   token_t                    token_result;
-  logic                      snoop_hit_d;
   logic                      snoop_hit_c;
   logic                      snoop_hit_s;
   logic                      codeword_c_en;
@@ -78,16 +77,16 @@ module ns_ecc_pipe
   // Write snoop: a client write at its memory access cancels the write-back
   // of any older read of the same address still in flight.
   always_comb begin
-    snoop_hit_d = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_d.addr);
     snoop_hit_c = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_c.addr);
     snoop_hit_s = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_s.addr);
   end
 
-  // A stage-M token never meets a snoop: that cycle's access is the write.
+  // Neither a stage-M nor a stage-D token meets a snoop: in the snoop cycle
+  // the access on the pins is the write, and the one before it issued in the
+  // write-back or an idle slot, never a read (ns_top_chk asserts both).
   always_comb begin
     token_d_next = memp_pipe_token_m;
     token_c_next = token_d;
-    token_c_next.wb_ok = token_d.wb_ok && !snoop_hit_d;
     token_s_next = token_c;
     token_s_next.wb_ok = token_c.wb_ok && !snoop_hit_c;
     token_result = token_s;

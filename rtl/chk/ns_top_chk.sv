@@ -13,30 +13,35 @@ module ns_top_chk
     localparam int unsigned              CHECK_W   = check_width(DATA_W),
     localparam int unsigned              CODE_W    = DATA_W + CHECK_W
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              wr_req,
-    input logic [ADDR_W-1:0] wr_addr,
-    input logic [DATA_W-1:0] wr_data,
-    input logic [CODE_W-1:0] wr_inject,
-    input logic              wr_gnt,
-    input logic              wr_addr_err,
-    input logic              rd_req,
-    input logic [ADDR_W-1:0] rd_addr,
-    input logic              rd_gnt,
-    input logic              rd_valid,
-    input logic              rd_corrected,
-    input logic              rd_uncorrectable,
-    input logic              rd_addr_err,
-    input logic              mem_en,
-    input logic              mem_we,
-    input logic [ADDR_W-1:0] mem_addr,
-    input logic [CODE_W-1:0] mem_wdata,
-    input logic              init_req,
-    input logic              init_busy,
-    input logic              init_done,
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           wr_req,
+    input logic                              [ADDR_W-1:0] wr_addr,
+    input logic                              [DATA_W-1:0] wr_data,
+    input logic                              [CODE_W-1:0] wr_inject,
+    input logic                                           wr_gnt,
+    input logic                                           wr_addr_err,
+    input logic                                           rd_req,
+    input logic                              [ADDR_W-1:0] rd_addr,
+    input logic                                           rd_gnt,
+    input logic                                           rd_valid,
+    input logic                                           rd_corrected,
+    input logic                                           rd_uncorrectable,
+    input logic                                           rd_addr_err,
+    input logic                                           mem_en,
+    input logic                                           mem_we,
+    input logic                              [ADDR_W-1:0] mem_addr,
+    input logic                              [CODE_W-1:0] mem_wdata,
+    input logic                                           init_req,
+    input logic                                           init_busy,
+    input logic                                           init_done,
     // Replica disagreement of the write snoop, for the cover points.
-    input logic              wrp_rep_tmr_err_m
+    input logic                                           wrp_rep_tmr_err_m,
+    // The write snoop and the stage-M read token, for the slot-order check.
+    /* verilator lint_off UNUSEDSIGNAL */  // only the valid bits are checked
+    input ns_types#(DATA_W, ADDR_W)::snoop_t              wrp_all_snoop_m,
+    input ns_types#(DATA_W, ADDR_W)::token_t              memp_pipe_token_m
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam hsiao_matrix_t H_COLUMNS = hsiao_columns(DATA_W);
@@ -76,6 +81,8 @@ module ns_top_chk
   logic                       busy_scrub_slot_q;
   logic                       init_busy_d1_q;
   logic                       init_busy_d2_q;
+  // A read token in stage D: the stage-M token of the cycle before.
+  logic                       read_in_d_q;
 
   // The phase the schedule must have: FRAME_LEN-1 in reset, 0 in cycle 0.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,6 +143,7 @@ module ns_top_chk
       we_slot_q     <= 1'b0;
       idle_slot_q   <= 1'b0;
       rd_gnt_hist_q <= '0;
+      read_in_d_q   <= 1'b0;
     end else begin
       wr_access_q   <= wr_slot & wr_gnt & wr_in_range;
       rd_access_q   <= rd_slot & rd_gnt & rd_in_range;
@@ -144,6 +152,7 @@ module ns_top_chk
       we_slot_q     <= (phase_q == PHASE_WRITE) || (phase_q == PHASE_WRITEBACK);
       idle_slot_q   <= (phase_q >= PHASE_IDLE_FIRST);
       rd_gnt_hist_q <= {rd_gnt_hist_q[READ_LAT-2:0], rd_gnt};
+      read_in_d_q   <= memp_pipe_token_m.valid;
     end
   end
 
@@ -221,6 +230,15 @@ module ns_top_chk
   a_mem_client_read :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rd_access_q |-> mem_en && !mem_we)
   else $error("ns_top_chk: granted in-range read did not reach the memory pins");
+
+  // Slot order: a write snoop never meets a read token in stage M or D. The
+  // correction pipeline compares the snoop with stages C and S only, so a
+  // slot order that put a read in D in the snoop cycle would let a scrub
+  // write-back overwrite the client's newer data.
+  a_snoop_no_read_in_m_or_d :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      wrp_all_snoop_m.valid |-> !memp_pipe_token_m.valid && !read_in_d_q)
+  else $error("ns_top_chk: a write snoop met a read token in stage M or D");
 
   // Read response flags.
   a_rd_flags_exclusive :
