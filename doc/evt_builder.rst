@@ -26,8 +26,8 @@ held in triple modular redundancy (TMR) with the shared primitives
    +------v-------+  cap_arb_valid_c, cap_arb_load_c  +--------------+
    | eb_capture   |---------------------------------->| eb_age_arb   |
    | one register |                                   | age matrix,  |
-   | per channel  |<--------+  pack_all_drain_p  +----| round robin  |
-   | valid in TMR |         +--------------------+    | (TMR)        |
+   | per channel  |<--------+  pack_all_drain_p  +----| round robin, |
+   | valid in TMR |         +--------------------+    | pick (TMR)   |
    +--^--------+--+                           |       +------+-------+
       |        | cap_pack_entry_c,            |              | arb_pack_grant_c
       |        | cap_pack_lost_c              |              |
@@ -234,6 +234,40 @@ Should the matrix ever hold no candidate among full channels, which takes
 upsets in two replicas, the arbiter picks among all full channels by the
 same round-robin rule, so that it cannot hang.
 
+Pick register
+-------------
+
+The rules above say which channel the packer works on in cycle n; the
+arbiter makes that choice one cycle ahead and holds it in a register, so
+that the packer's decision starts from flops and is not in series with the
+age matrix and the round robin. The grant is the pick register's channel
+while that channel is full. At the end of every cycle:
+
+==================================  =========================================
+in this cycle                       the pick register takes
+==================================  =========================================
+the granted channel is not drained  the same channel (it stays the oldest:
+                                    captures made meanwhile are younger)
+it is drained, or nothing is        the next pick: the candidate of the other
+granted, and another channel is     full channels (the rest), by age, then
+full                                round robin from the granted channel
+                                    plus one (the pointer it is about to
+                                    have), or from the pointer if nothing is
+                                    granted
+no other channel is full            the first of this cycle's new captures
+                                    (strobes into empty registers and into
+                                    the drained one) at or after that same
+                                    pointer, or nothing
+==================================  =========================================
+
+This is the channel the rules pick from ``V(n+1)`` in cycle n+1: the rest
+stays full and is older than every new capture, so the oldest of
+``V(n+1)`` is among the rest if there is one, and the pointer of cycle n+1
+is the one used. So grants, words, losses and every latency are the same,
+cycle for cycle, as if the arbiter picked from ``V(n)`` in cycle n. The
+pick register's next state depends on the hit strobes and on flops, and on
+the drain only through the register's enable.
+
 Ring buffer
 ===========
 
@@ -371,10 +405,17 @@ register                     unit             instance         bits per replica
 ===========================  ===============  ===============  ================================
 timestamp counter            eb_timestamp     ``u_time_tmr``   44
 capture valid bits           eb_capture       ``u_valid_tmr``  ``NUM_CH``
-age matrix                   eb_age_arb       ``u_age_tmr``    ``NUM_CH * NUM_CH``, bit
-                                                               ``i*NUM_CH + j`` is
-                                                               ``older[i][j]`` (diagonal 0)
+age matrix                   eb_age_arb       ``u_age_tmr``    ``NUM_CH * (NUM_CH - 1)``:
+                                                               the diagonal is always 0
+                                                               and not stored; bit
+                                                               ``i*(NUM_CH-1) + j`` is
+                                                               ``older[i][j]`` for j < i,
+                                                               bit ``i*(NUM_CH-1) + j - 1``
+                                                               for j > i (``eb_pkg``'s
+                                                               ``age_matrix_bit``)
 round-robin pointer          eb_age_arb       ``u_rr_tmr``     log2(``NUM_CH``), rounded up
+pick register                eb_age_arb       ``u_pick_tmr``   1 + log2(``NUM_CH``), rounded
+                                                               up: valid, then the channel
 packer state                 eb_packer        ``u_state_tmr``  status open, epoch known,
                                                                known epoch (30), pending
                                                                count (26), strobes into
@@ -437,7 +478,8 @@ eb_pkg          word types and formats, fixed widths, capture entry, latency
                 bound function
 eb_timestamp    44-bit timestamp counter
 eb_capture      one capture register per channel, loss detection
-eb_age_arb      age matrix and round-robin pick of the oldest capture
+eb_age_arb      age matrix, round-robin pick of the oldest capture, made one
+                cycle ahead into the pick register
 eb_packer       status, epoch and hit words, loss counts
 eb_fifo_mem     FIFO storage wrapper (flops)
 eb_fifo         FIFO pointers, full, count, head word, high-water mark
@@ -452,11 +494,14 @@ signal                      type                   meaning
 ``ts_cap_time_c``           44                     ``T(n)``
 ``cap_arb_valid_c``         ``NUM_CH``             ``V(n)``
 ``cap_arb_load_c``          ``NUM_CH``             channels capturing in this cycle
+``hit_strobe`` (to arb)     ``NUM_CH``             the port: this cycle's new captures for
+                                                   the next pick
 ``cap_pack_entry_c``        ``capture_t`` x        every register's timestamp and height
                             ``NUM_CH``
 ``cap_pack_busy_c``         ``NUM_CH``             strobes into full registers; lost
                                                    unless drained in this cycle
-``arb_pack_grant_c``        ``NUM_CH``             picked channel, one-hot or zero
+``arb_pack_grant_c``        ``NUM_CH``             picked channel, one-hot or zero, from
+                                                   the pick register and the valid bits
 ``arb_pack_channel_c``      4                      its number
 ``pack_all_drain_p``        ``NUM_CH``             hit word pushed: drain, one-hot or zero
 ``pack_fifo_push_p``        1                      a word is pushed
@@ -483,7 +528,8 @@ eb_capture_chk   a capture loads ``T(n)`` and the height; a strobe is captured
                  was full
 eb_arb_chk       grant one-hot or zero, only to a full channel, and present
                  whenever a channel is full; ``older`` never set both ways or on
-                 the diagonal, and set only between full channels; a granted
+                 the diagonal (not stored, so zero by construction), and set
+                 only between full channels; a granted
                  capture's timestamp is not later than any other full capture's
 eb_pack_chk      no push into a full FIFO; a hit word only in its known epoch;
                  fine timestamps of hit words never decrease within an epoch;
@@ -617,7 +663,8 @@ reset change at clock edges only.
 Upsets. ``eb_formal_tmr`` holds two instances with the same inputs. After
 flattening, the script lists with ``mutate -list`` the output bits of every
 ``replica_q`` flop of the second instance (492 at odd, 462 at pow2: every
-bit of the three replicas of all nine registers of the TMR table) and puts
+bit of the three replicas of all ten registers of the TMR table; the pick
+register's bits make up for the age matrix's diagonal at both sets) and puts
 an inverter on each, active when the input ``upset_sel`` equals its number;
 the task stops with an error unless the count is exactly that.
 Inverting a replica for one cycle is what an upset does here, since every

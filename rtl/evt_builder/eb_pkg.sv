@@ -81,6 +81,18 @@ package eb_pkg;
   function automatic int unsigned count_width(input int unsigned max_value);
     return $clog2(max_value + 1);
   endfunction
+
+  // The age matrix without its always-zero diagonal.
+  function automatic int unsigned age_matrix_bits(input int unsigned num_ch);
+    return num_ch * (num_ch - 1);
+  endfunction
   /* verilator coverage_on */
+
+  // Where the age register stores older[row][col], row != col: row by row,
+  // each row without its diagonal entry.
+  function automatic int unsigned age_matrix_bit(input int unsigned row, input int unsigned col,
+                                                 input int unsigned num_ch);
+    return row * (num_ch - 1) + ((col > row) ? col - 1 : col);
+  endfunction
 
 endpackage

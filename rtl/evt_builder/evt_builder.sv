@@ -110,6 +110,7 @@ module evt_builder
   ) u_age_arb (
       .clk               (clk),
       .rst_n             (rst_n),
+      .hit_strobe        (hit_strobe),
       .cap_arb_valid_c   (cap_arb_valid_c),
       .cap_arb_load_c    (cap_arb_load_c),
       .pack_all_drain_p  (pack_all_drain_p),
