@@ -586,7 +586,9 @@ no.    property                                   harness: tasks     parameters
        within 0..``FIFO_DEPTH``
 6      grant one-hot or zero, only to a full      block: all six;    full, odd, pow2;
        channel, present whenever a channel is     arb: all four      ch16, ch5
-       full, with its number
+       full (from any state: from the second
+       cycle on, once the pick register has
+       loaded), with its number
 7      no age-matrix entry set both ways or on    block: all six     full, odd, pow2
        the diagonal; entries only between full
        channels
