@@ -62,6 +62,9 @@ COVERAGE_BLOCKS += isqrt
 isqrt_GATE_TESTS := tests/gate/test_gate_isqrt.py
 GATE_BLOCKS += isqrt
 isqrt_TB_HDL := $(wildcard tests/isqrt/hdl/*.sv)
+# SymbiYosys proof files; their file paths are relative to the repository root.
+isqrt_FORMAL := tests/isqrt/formal/sq_block.sby
+FORMAL_BLOCKS += isqrt
 
 # Coverage thresholds of the requirements' sign-off, in percent of the design's
 # line and branch points; every cover property must be hit as well.

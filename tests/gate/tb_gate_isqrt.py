@@ -105,7 +105,7 @@ async def gate_reset_from_x(dut):
         unknown = unknown_controls(dut)
         assert not unknown, f"{label}: control outputs unknown: {unknown}"
         got = {name: int(getattr(dut, name).value) for name in CONTROL_OUTPUTS}
-        want = {"in_ready": int(model.in_ready(out_ready)), "out_valid": int(model.outputs()[0])}
+        want = {"in_ready": int(model.in_ready()), "out_valid": int(model.outputs()[0])}
         assert got == want, f"{label}: outputs {got}, model {want}"
 
     drive(0, 1, 1)
@@ -188,10 +188,11 @@ async def gate_results_stalls_reset(dut):
                            bench.rng)
     await bench.run(source, Sink(bench.rng, "never"), cycles=3 * params.latency)
     assert bench.previous.out_valid and not bench.previous.in_ready, "the stall did not fill"
-    # Every slot holds a radicand; the scoreboard counts the one at the outputs as presented.
+    # Every stage and both buffer entries hold a radicand; the scoreboard counts the one at the
+    # outputs as presented, so the stages and the skid entry hold the rest.
     in_flight, discarded = len(bench.board.accepted), bench.board.discarded
-    assert in_flight == params.latency - 1, \
-        f"{in_flight} radicands in the stages, not LATENCY - 1 = {params.latency - 1}"
+    assert in_flight == params.num_stages + 1, \
+        f"{in_flight} radicands in the stages and skid entry, not NUM_STAGES + 1"
     source.drop()
     await bench.reset(2)
     assert bench.board.discarded == discarded + in_flight

@@ -1,9 +1,8 @@
 """Bench for isqrt: a source that holds a raised offer until in_ready, sinks with back-pressure,
-the specification's slot model checked in every cycle, and a port-level scoreboard that checks
-order, tags, values (math.isqrt) and the latency of every result.
+the specification's cycle-accurate model checked in every cycle, and a port-level scoreboard that
+checks order, tags, values (math.isqrt) and the latency of every result.
 
-Inputs are driven just after each rising edge; outputs are sampled at the falling edge, where
-in_ready has settled from out_ready.
+Inputs are driven just after each rising edge; outputs are sampled at the falling edge.
 """
 
 import json
@@ -98,13 +97,15 @@ class Sample:
 class Scoreboard:
     """Port-level: accepted radicands in order; a result is new in a cycle with out_valid high
     after a cycle that had none or handed one over. Each new result must be the oldest accepted
-    radicand's, and appear LATENCY cycles after its acceptance plus the stall cycles
-    (out_valid high, out_ready low) in between."""
+    radicand's, and appear in the cycle the Latency section gives: with e the cycle in which it
+    leaves the last stage (the NUM_STAGES-th cycle after its acceptance with in_ready high), in
+    cycle e + 1, or in the cycle after the result ahead of it is taken, whichever is later."""
 
     def __init__(self, params):
         self.params = params
+        # Per accepted radicand: [item, accept cycle, in_ready cycles since, cycle e or None].
         self.accepted = deque()
-        self.stall_cycles = 0
+        self.previous_taken = None
         self.discarded = 0
         self.delivered = 0
         self.latencies = []
@@ -114,6 +115,16 @@ class Scoreboard:
         self.discarded += len(self.accepted)
         self.accepted.clear()
         self.previous = None
+        self.previous_taken = None
+
+    def due(self, entry):
+        """The cycle in which the entry's result must be new, or None while e is not reached."""
+        _, _, _, leave_cycle = entry
+        if leave_cycle is None:
+            return None
+        if self.previous_taken is None:
+            return leave_cycle + 1
+        return max(leave_cycle + 1, self.previous_taken + 1)
 
     def sample(self, sample):
         """Returns the item whose result is new in this cycle, or None."""
@@ -127,34 +138,38 @@ class Scoreboard:
         if is_new:
             assert self.accepted, (f"cycle {sample.cycle}: result {sample.result} with no radicand "
                                    "accepted since reset and not yet delivered")
-            presented, accept_cycle, stall_mark = self.accepted.popleft()
+            entry = self.accepted.popleft()
+            presented, accept_cycle, _, leave_cycle = entry
             root, rem = expected(presented.radicand, self.params)
             want = (root, rem, presented.tag)
             assert sample.result == want, (
                 f"cycle {sample.cycle}: result (root, rem, tag) {sample.result} for radicand "
                 f"{presented.radicand:#x} (item {presented.seq}), expected {want}")
-            latency = sample.cycle - accept_cycle
-            stalls = self.stall_cycles - stall_mark
-            assert latency == self.params.latency + stalls, (
+            due = self.due(entry)
+            assert due == sample.cycle, (
                 f"cycle {sample.cycle}: item {presented.seq} accepted in cycle {accept_cycle} "
-                f"came out after {latency} cycles with {stalls} stall cycles in between; "
-                f"expected LATENCY {self.params.latency} + {stalls}")
-            self.latencies.append((latency, stalls))
+                f"left the last stage in cycle {leave_cycle}, the result ahead was taken in "
+                f"cycle {self.previous_taken}: due in cycle {due}")
+            self.latencies.append(sample.cycle - accept_cycle)
             self.delivered += 1
-        if sample.out_valid and not sample.out_ready:
-            self.stall_cycles += 1
+        if sample.out_valid and sample.out_ready:
+            self.previous_taken = sample.cycle
+        if sample.in_ready:
+            for entry in self.accepted:
+                if entry[3] is None:
+                    entry[2] += 1
+                    if entry[2] == self.params.num_stages:
+                        entry[3] = sample.cycle
         if sample.in_valid and sample.in_ready:
-            self.accepted.append((sample.item, sample.cycle, self.stall_cycles))
+            self.accepted.append([sample.item, sample.cycle, 0, None])
         self.previous = sample
         return presented
 
     def summary(self):
         if not self.latencies:
             return "no results"
-        raw = [latency for latency, _ in self.latencies]
-        net = [latency - stalls for latency, stalls in self.latencies]
-        return (f"{len(raw)} results; accept to result {min(raw)}..{max(raw)} cycles; "
-                f"minus stall cycles {min(net)}..{max(net)} (LATENCY {self.params.latency}); "
+        return (f"{len(self.latencies)} results; accept to result {min(self.latencies)}.."
+                f"{max(self.latencies)} cycles (LATENCY {self.params.latency}); "
                 f"{self.discarded} discarded by reset")
 
 
@@ -253,7 +268,7 @@ class Bench:
     def compare(self, sample):
         model = self.model
         where = f"bench cycle {sample.cycle} (rst_n {int(sample.rst_n)})"
-        want_in_ready = model.in_ready(sample.out_ready)
+        want_in_ready = model.in_ready()
         assert sample.in_ready == want_in_ready, \
             f"{where}: in_ready {int(sample.in_ready)}, model {int(want_in_ready)}"
         want_valid, want_result = model.outputs()

@@ -1,6 +1,6 @@
 """Reference model of isqrt, from its specification: results from Python's math.isqrt, the
 latency formula, the non-restoring recurrence of the Algorithm section, and the cycle-accurate
-slot model of the Handshake and Reset sections."""
+model of the Handshake and Reset sections: stage slots and a two-result output buffer."""
 
 import math
 from dataclasses import dataclass
@@ -74,54 +74,80 @@ class Item:
 
 
 class SlotModel:
-    """The pipeline as LATENCY slots (stage 1 .. NUM_STAGES, then the output register) that move
-    as a whole whenever advance = !out_valid || out_ready, behind an accept enable that reset
-    clears and the first clock edge with rst_n high sets. One call to begin() and end() per
-    cycle."""
+    """The pipeline as NUM_STAGES stage slots followed by the output buffer, a queue of at most
+    two results whose head is on the outputs (the specification's cycle-accurate rule). The
+    stages shift as a whole when advance, the ready flop, is high: high exactly when the queue
+    holds fewer than two results, low in reset and in the cycle that releases it. One call to
+    begin() and end() per cycle."""
 
     def __init__(self, params):
         self.params = params
-        self.slots = [None] * params.latency
-        self.accept_en = False
+        self.stages = [None] * params.num_stages
+        self.queue = []
+        self.ready = False
         self.last_result = None
 
     def begin(self, rst_n):
-        """Start of a cycle: reset clears the valid bits and the accept enable at once; the data
-        registers keep their values, but nothing may be read from them until the next result."""
+        """Start of a cycle: reset clears the valid bits, the buffer and the ready flop at once;
+        the data registers keep their values, but nothing may be read from them until the next
+        result."""
         if not rst_n:
-            self.slots = [None] * self.params.latency
-            self.accept_en = False
+            self.stages = [None] * self.params.num_stages
+            self.queue = []
+            self.ready = False
             self.last_result = None
 
     @property
     def out_item(self):
-        return self.slots[-1]
+        return self.queue[0] if self.queue else None
 
-    def advance(self, out_ready):
-        return self.slots[-1] is None or bool(out_ready)
-
-    def in_ready(self, out_ready):
-        return self.accept_en and self.advance(out_ready)
+    def in_ready(self):
+        """in_ready, which is also the stages' advance: a flop, independent of this cycle's
+        out_ready and in_valid."""
+        return self.ready
 
     def outputs(self):
         """(out_valid, (root, rem, tag) or None when undefined)."""
-        item = self.slots[-1]
-        if item is None:
+        if not self.queue:
             return False, self.last_result
-        root, rem = expected(item.radicand, self.params)
-        return True, (root, rem, item.tag)
+        root, rem = expected(self.queue[0].radicand, self.params)
+        return True, (root, rem, self.queue[0].tag)
 
     def end(self, rst_n, in_item, out_ready):
-        """The rising edge that ends the cycle; in_item is the offer (None for no in_valid)."""
+        """The rising edge that ends the cycle; in_item is the offer (None for no in_valid).
+        Returns the item that left the last stage into the buffer, or None."""
         if not rst_n:
-            return
-        if self.advance(out_ready):
-            taken = in_item if self.accept_en else None
-            self.slots = [taken] + self.slots[:-1]
-            if self.slots[-1] is not None:
-                root, rem = expected(self.slots[-1].radicand, self.params)
-                self.last_result = (root, rem, self.slots[-1].tag)
-        self.accept_en = True
+            return None
+        leaving = None
+        if self.queue and out_ready:
+            self.queue.pop(0)
+        if self.ready:
+            leaving = self.stages[-1]
+            if leaving is not None:
+                self.queue.append(leaving)
+            self.stages = [in_item] + self.stages[:-1]
+        assert len(self.queue) <= 2, "the model's buffer overflowed"
+        if self.queue:
+            root, rem = expected(self.queue[0].radicand, self.params)
+            self.last_result = (root, rem, self.queue[0].tag)
+        self.ready = len(self.queue) < 2
+        return leaving
+
+
+# The Handshake section's back-pressure example at LATENCY 3, row by row: a dot is a bubble or
+# an empty entry; the out data row shows the held result where the diagram has it in
+# parentheses (cycle 13).
+BACK_PRESSURE_DIAGRAM = {
+    "in_data":   "AB.CDEFFF.....",
+    "in_ready":  "11111100110111",
+    "stage_1":   ".AB.CDEEEF....",
+    "stage_2":   "..AB.CDDDEFF..",
+    "out_valid": "00011111111110",
+    "out_data":  "...ABBBBCDDEFF",
+    "skid":      "......CC..E...",
+    "out_ready": "11110001101111",
+}
+
 
 
 def corner_values(params):

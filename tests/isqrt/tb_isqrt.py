@@ -1,11 +1,12 @@
 """cocotb tests of isqrt: values against math.isqrt at full rate, the specification's
 back-pressure diagram, random back-pressure and input gaps, and reset in mid-stream. Every cycle
-is checked against the slot model; every result's latency against LATENCY plus its stalls."""
+is checked against the cycle-accurate model; every result's latency against the Latency
+section's rule, and at full rate against LATENCY."""
 
 import cocotb
 
 from isqrt.sq_bench import Bench, HoldingSource, Sink, full_rate_throughput
-from isqrt.sq_model import Item, corner_values, expected, random_values
+from isqrt.sq_model import BACK_PRESSURE_DIAGRAM, Item, corner_values, expected, random_values
 
 NUM_RANDOM = 4000
 NUM_HANDSHAKE_PHASES = 40
@@ -15,11 +16,15 @@ async def full_rate(bench, radicands, name):
     """Offer one radicand per cycle with out_ready high: every one is taken at once and, after
     LATENCY cycles, one result per cycle comes out."""
     items = bench.items(radicands)
+    before = len(bench.board.latencies)
     samples = await bench.run(HoldingSource(items, bench.rng), Sink(bench.rng, "always"),
                               cycles=len(items))
     assert all(sample.in_valid and sample.in_ready for sample in samples), \
         f"{name}: a radicand offered at full rate waited for in_ready"
     await bench.drain()
+    latencies = set(bench.board.latencies[before:])
+    assert latencies == {bench.params.latency}, \
+        f"{name}: latencies {sorted(latencies)} at full rate, not LATENCY {bench.params.latency}"
     throughput = full_rate_throughput(samples, bench.params.latency)
     assert throughput == 1.0, f"{name}: {throughput} results per cycle at full rate, not 1"
     bench.log(name, f"; full-rate throughput {throughput:.3f} results per cycle over "
@@ -66,25 +71,27 @@ async def random_values_full_rate(dut):
 @cocotb.test()
 async def back_pressure_diagram(dut):
     """The Handshake section's example, cycle for cycle (LATENCY 3: RADICAND_W 16,
-    BITS_PER_CYCLE 4, FRAC_BITS 0)."""
+    BITS_PER_CYCLE 4, FRAC_BITS 0): in_ready, out_valid and the outputs, and inside the block
+    both stages' valid bits and the skid entry's."""
     bench = Bench(dut, seed=14)
     assert bench.params.latency == 3, "the diagram is drawn for LATENCY 3"
     await bench.start()
+    rows = BACK_PRESSURE_DIAGRAM
     names = "ABCDEF"
     radicands = bench.rng.sample(range(1 << bench.params.radicand_w), len(names))
     items = {name: Item(radicand=radicand, tag=0xA + index, seq=index)
              for index, (name, radicand) in enumerate(zip(names, radicands))}
-    # The diagram's rows; out data shows the held result, in parentheses there, in cycles 7, 12.
-    in_data = "AB.CDDDEF...."
-    out_ready = "1111001011111"
-    want_in_ready = "1111001111111"
-    want_out_valid = "0001111011110"
-    want_out_data = "...ABBBBCDEFF"
-    for cycle, (data, ready) in enumerate(zip(in_data, out_ready)):
+    stages = [dut.u_pipe.gen_stage[k].u_stage.valid_q for k in (1, 2)]
+    for cycle, (data, ready) in enumerate(zip(rows["in_data"], rows["out_ready"])):
         sample = await bench.step(True, items.get(data), ready == "1")
-        assert int(sample.in_ready) == int(want_in_ready[cycle]), f"cycle {cycle}: in_ready"
-        assert int(sample.out_valid) == int(want_out_valid[cycle]), f"cycle {cycle}: out_valid"
-        name = want_out_data[cycle]
+        assert int(sample.in_ready) == int(rows["in_ready"][cycle]), f"cycle {cycle}: in_ready"
+        assert int(sample.out_valid) == int(rows["out_valid"][cycle]), f"cycle {cycle}: out_valid"
+        for stage, (handle, row) in enumerate(zip(stages, ("stage_1", "stage_2")), 1):
+            assert int(handle.value) == int(rows[row][cycle] != "."), \
+                f"cycle {cycle}: stage {stage}"
+        skid = int(dut.u_fix.skid_valid_q.value)
+        assert skid == int(rows["skid"][cycle] != "."), f"cycle {cycle}: skid entry"
+        name = rows["out_data"][cycle]
         if name != ".":
             want = expected(items[name].radicand, bench.params) + (items[name].tag,)
             assert sample.result == want, f"cycle {cycle}: {sample.result}, not {name}'s {want}"
@@ -93,9 +100,55 @@ async def back_pressure_diagram(dut):
 
 
 @cocotb.test()
+async def throughput_after_back_pressure(dut):
+    """The Latency section's throughput: with a radicand offered in every cycle, in_ready stays
+    high through the first cycle of out_ready low and falls only once the buffer holds two
+    results; when out_ready is high again, in_ready is high from the next cycle on and a result
+    is handed over in every cycle. Repeated with holds of one to LATENCY cycles."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    params = bench.params
+    holds = list(range(1, params.latency + 1)) * 2
+    # An offer in every cycle of the run: one radicand per cycle at most.
+    num_cycles = 2 * params.latency + sum(hold + 2 * params.latency for hold in holds)
+    source = HoldingSource(bench.items(random_values(params, bench.rng, num_cycles + 1)),
+                           bench.rng)
+
+    async def cycle(out_ready):
+        sample = await bench.step(True, source.offer(), out_ready)
+        if sample.in_valid and sample.in_ready:
+            source.taken()
+        return sample
+
+    for _ in range(2 * params.latency):
+        await cycle(True)
+    handed, window = 0, 0
+    for hold in holds:
+        for index in range(hold):
+            sample = await cycle(False)
+            assert sample.out_valid, "the buffer ran empty at full rate"
+            assert sample.in_ready == (index == 0), \
+                f"hold cycle {index}: in_ready {int(sample.in_ready)} with the buffer " \
+                f"{'full' if index else 'holding one'}"
+        for index in range(2 * params.latency):
+            sample = await cycle(True)
+            assert sample.out_valid, f"release cycle {index}: no result on the outputs"
+            assert sample.in_ready == (index > 0), \
+                f"release cycle {index}: in_ready {int(sample.in_ready)}"
+            handed += int(sample.out_valid and sample.out_ready)
+            window += 1
+    assert handed == window, f"{handed} results in {window} cycles with out_ready high"
+    await bench.drain()
+    bench.log("throughput_after_back_pressure", f"; {handed} results in {window} cycles with "
+              "out_ready high after holds of 1 to LATENCY cycles")
+
+
+@cocotb.test()
 async def random_handshake(dut):
     """Phases of random input gaps and back-pressure: random, bursty, none, and long stalls that
-    fill the pipeline; in phases at full rate, one result per cycle once LATENCY cycles in."""
+    fill the pipeline; in phases at full rate, in_ready high from the second cycle on (from the
+    first unless the buffer started full) and one result per cycle once LATENCY cycles in (one
+    more if the first cycle waited)."""
     bench = Bench(dut, seed=15)
     await bench.start()
     params = bench.params
@@ -111,14 +164,20 @@ async def random_handshake(dut):
         if phase % 5 == 4:
             kind, share, source.offer_share = "always", 1, 1.0
         length = 3 * params.latency if kind == "never" else bench.rng.randint(20, 120)
+        if kind == "always":
+            # Long enough to measure the throughput past the first LATENCY + 1 cycles.
+            length = max(length, 2 * params.latency + 2)
         samples = await bench.run(source, Sink(bench.rng, kind, share), cycles=length)
         if kind == "never":
             assert not samples[-1].in_ready and samples[-1].out_valid, \
                 "a long stall did not fill the pipeline"
         if kind == "always" and source.offer_share == 1.0:
-            assert all(sample.in_valid and sample.in_ready for sample in samples), \
+            # The buffer may hold two results from the phase before: in_ready is then low in
+            # the phase's first cycle, and high from the next on (the Latency section).
+            waited = not samples[0].in_ready
+            assert all(sample.in_valid and sample.in_ready for sample in samples[1:]), \
                 "a radicand waited with out_ready high"
-            throughput = full_rate_throughput(samples, params.latency)
+            throughput = full_rate_throughput(samples, params.latency + int(waited))
             assert throughput == 1.0, f"phase {phase}: {throughput} results per cycle, not 1"
             throughputs.append(throughput)
             full_rate_phases += 1

@@ -22,7 +22,7 @@ async def step_checked(bench, handles, rst_n, item, out_ready):
     """One bench cycle, with each stage's valid bit compared with the slot model's stage slots
     as they stand in this cycle (reset clears them at once)."""
     if rst_n:
-        want = [slot is not None for slot in bench.model.slots[:bench.params.num_stages]]
+        want = [slot is not None for slot in bench.model.stages]
     else:
         want = [False] * bench.params.num_stages
     sample = await bench.step(rst_n, item, out_ready)
@@ -73,7 +73,9 @@ def square_neighbours(params):
 async def stall_every_stage(dut):
     """The pipeline filled at full rate behind a stalled output until in_ready falls, held for
     LATENCY more cycles, then released at full rate; then, for every stage k, a bubble moved to
-    stage k and held there by a two-cycle stall."""
+    stage k and held there by back-pressure: out_ready low from the cycle in which the bubble is
+    in stage k - 1 (or offered, for stage 1), so that the skid entry fills at its end and the
+    stages hold for the next two cycles."""
     bench = Bench(dut, seed=21)
     await bench.start()
     params = bench.params
@@ -94,8 +96,10 @@ async def stall_every_stage(dut):
         if sample.in_valid and not sample.in_ready:
             filled = index
             break
-    assert filled == params.latency, (f"in_ready fell in cycle {filled} of the fill, expected "
-                                      f"LATENCY {params.latency}")
+    # The first result is held on the outputs from cycle LATENCY, the second enters the skid
+    # entry at that cycle's end, and the full buffer drops in_ready in the cycle after.
+    assert filled == params.latency + 1, (f"in_ready fell in cycle {filled} of the fill, "
+                                          f"expected LATENCY + 1 = {params.latency + 1}")
     assert all(int(handle.value) for handle in handles), "a stage was empty in a full stall"
     for _ in range(params.latency):
         sample = await cycle(source.offer(), False)
@@ -104,18 +108,18 @@ async def stall_every_stage(dut):
         await cycle(source.offer(), True)
 
     # A bubble held in each stage in turn: LATENCY full-rate cycles, one cycle without an
-    # offer, k - 1 more, then two stall cycles with the bubble in stage k.
+    # offer, k - 1 more with offers, out_ready low from the last of them on, and two cycles of
+    # the held pipeline with the bubble in stage k.
     for stage in range(1, params.num_stages + 1):
         await bench.drain()
         source = HoldingSource(bench.items(random_values(params, bench.rng, 4 * params.latency)),
                                bench.rng)
         for _ in range(params.latency):
             await cycle(source.offer(), True)
-        await cycle(None, True)
-        for _ in range(stage - 1):
-            await cycle(source.offer(), True)
-        for _ in range(2):
-            sample = await cycle(source.offer(), False)
+        for index in range(stage + 2):
+            sample = await cycle(source.offer() if index else None, index < stage - 1)
+            if index < stage:
+                continue
             assert sample.out_valid and not sample.in_ready, f"stage {stage}: no stall"
             held = [int(handle.value) for handle in handles]
             assert held[stage - 1] == 0 and sum(held) == params.num_stages - 1, \
@@ -155,7 +159,7 @@ async def corner_values_held(dut):
                 hold_left = max(0, hold_left - 1)
             sample = await step_checked(bench, handles, True, source.offer(), ready)
             if new_result:
-                assert sample.out_valid and not sample.in_ready, "a new result was not held"
+                assert sample.out_valid and not sample.out_ready, "a new result was not held"
                 held += 1
             if sample.in_valid and sample.in_ready:
                 source.taken()
@@ -215,9 +219,9 @@ async def reset_in_flight(dut):
     assert all(int(handle.value) for handle in handles), "a stage was empty in a full stall"
     in_flight, carried = await reset(2)
     flights.append(in_flight)
-    # The scoreboard counts the result held at the outputs as presented: the stages hold the
-    # rest.
-    assert in_flight == params.num_stages, f"{in_flight} in flight in the full stall"
+    # The scoreboard counts the result held at the outputs as presented: the stages and the
+    # skid entry hold the rest.
+    assert in_flight == params.num_stages + 1, f"{in_flight} in flight in the full stall"
     # Reset again right after cycle 0, which takes the carried offer.
     await offer_cycles(next_source(0, carried), 1, True)
     in_flight, carried = await reset(1)

@@ -14,9 +14,10 @@ RTL = {"rtl_list": "isqrt/isqrt.f", "chk_list": "isqrt/chk/chk.f"}
 # ones in one build each.
 TAG_W = {16: 16, 32: 8, 64: 12}
 TAG_W_OVERRIDE = {(32, 0, 1): 1, (64, 4, 2): 64}
-NARROW_TESTS = ["all_radicands", "random_handshake", "reset_mid_stream"]
-WIDE_TESTS = ["corner_values_full_rate", "random_values_full_rate", "random_handshake",
-              "reset_mid_stream"]
+NARROW_TESTS = ["all_radicands", "throughput_after_back_pressure", "random_handshake",
+                "reset_mid_stream"]
+WIDE_TESTS = ["corner_values_full_rate", "random_values_full_rate",
+              "throughput_after_back_pressure", "random_handshake", "reset_mid_stream"]
 # Every radicand at 16 in all six combinations; at 32 and 64, three builds each that between
 # them hold every BITS_PER_CYCLE and both FRAC_BITS, the defaults among them.
 CONFIGS = ([(16, frac, bpc) for frac in (0, 4) for bpc in (1, 2, 4)]

@@ -1,14 +1,15 @@
 """The isqrt model against the specification's own examples: the worked example of the
-Algorithm section, the recurrence against math.isqrt, the latency table, and the slot model
-against the Handshake section's back-pressure diagram."""
+Algorithm section, the recurrence against math.isqrt, the latency table, and the cycle-accurate
+model against the Handshake section's back-pressure diagram and the Latency section's
+throughput."""
 
 import math
 import random
 
 import pytest
 
-from isqrt.sq_model import (Item, Params, SlotModel, corner_values, expected, non_restoring,
-                            random_values)
+from isqrt.sq_model import (BACK_PRESSURE_DIAGRAM, Item, Params, SlotModel, corner_values,
+                            expected, non_restoring, random_values)
 
 
 def test_worked_example():
@@ -75,53 +76,88 @@ def test_corner_values_cover_the_list():
 
 
 def test_slot_model_back_pressure_diagram():
-    """The Handshake section's example at LATENCY 3, cycle for cycle."""
+    """The Handshake section's example at LATENCY 3, cycle for cycle: in_ready, both stages,
+    out_valid, the outputs and the skid entry."""
     params = Params(radicand_w=16, frac_bits=0, bits_per_cycle=4)
     assert params.latency == 3
     items = {name: Item(radicand=index * 1000 + 7, tag=index, seq=index)
              for index, name in enumerate("ABCDEF")}
-    in_data = "AB.CDDDEF...."
-    out_ready = "1111001011111"
-    want_in_ready = "1111001111111"
-    want_out_valid = "0001111011110"
-    want_out_data = "...ABBBBCDEFF"
+    rows = BACK_PRESSURE_DIAGRAM
     model = SlotModel(params)
     model.begin(False)
     model.end(False, None, True)
     model.begin(True)
+    assert not model.in_ready()
     model.end(True, None, True)                 # the cycle releasing reset
-    for cycle in range(len(in_data)):
+    for cycle in range(len(rows["in_data"])):
         model.begin(True)
-        ready = out_ready[cycle] == "1"
-        assert model.in_ready(ready) == (want_in_ready[cycle] == "1"), cycle
+        ready = rows["out_ready"][cycle] == "1"
+        assert model.in_ready() == (rows["in_ready"][cycle] == "1"), cycle
+        stages = "".join(item_name(slot, items) for slot in model.stages)
+        assert stages == rows["stage_1"][cycle] + rows["stage_2"][cycle], cycle
+        skid = item_name(model.queue[1], items) if len(model.queue) == 2 else "."
+        assert skid == rows["skid"][cycle], cycle
         valid, result = model.outputs()
-        assert valid == (want_out_valid[cycle] == "1"), cycle
-        name = want_out_data[cycle]
+        assert valid == (rows["out_valid"][cycle] == "1"), cycle
+        name = rows["out_data"][cycle]
         if name != ".":
             assert result == expected(items[name].radicand, params) + (items[name].tag,), cycle
         else:
             assert result is None, cycle
-        model.end(True, items.get(in_data[cycle]), ready)
+        model.end(True, items.get(rows["in_data"][cycle]), ready)
+
+
+def item_name(item, items):
+    """The diagram's letter for an item, a dot for none."""
+    return next(name for name, known in items.items() if known == item) if item else "."
 
 
 def test_slot_model_reset():
-    """Reset discards what is in flight, holds in_ready low, and the first cycle after release
-    still has the accept enable low."""
+    """Reset discards what is in flight, in the stages and in the buffer, and holds in_ready low,
+    also in the cycle that releases it."""
     params = Params(radicand_w=16, frac_bits=0, bits_per_cycle=4)
     model = SlotModel(params)
     model.begin(True)
     model.end(True, None, True)
-    for seq in range(2):
+    for seq in range(4):
         model.begin(True)
-        assert model.in_ready(True)
-        model.end(True, Item(radicand=seq, tag=seq, seq=seq), True)
+        assert model.in_ready()
+        model.end(True, Item(radicand=seq, tag=seq, seq=seq), False)
+    model.begin(True)
+    assert not model.in_ready() and len(model.queue) == 2
+    model.end(True, Item(radicand=7, tag=7, seq=7), False)
     model.begin(False)
-    assert not model.in_ready(True) and model.outputs() == (False, None)
+    assert not model.in_ready() and model.outputs() == (False, None)
     model.end(False, Item(radicand=9, tag=9, seq=9), True)
     model.begin(True)
-    assert not model.in_ready(True)
+    assert not model.in_ready()
     model.end(True, Item(radicand=9, tag=9, seq=9), True)
     for _ in range(params.latency + 2):
         model.begin(True)
-        assert model.in_ready(True) and model.outputs() == (False, None)
+        assert model.in_ready() and model.outputs() == (False, None)
         model.end(True, None, True)
+
+
+def test_slot_model_throughput_after_back_pressure():
+    """Offers in every cycle behind a full buffer: once out_ready is high again, in_ready is high
+    from the next cycle on and a result is on the outputs in every cycle."""
+    params = Params(radicand_w=32)
+    model = SlotModel(params)
+    model.begin(True)
+    model.end(True, None, True)
+    seq = 0
+    for _ in range(3 * params.latency):
+        model.begin(True)
+        offer = Item(radicand=seq, tag=seq % 256, seq=seq)
+        if model.in_ready():
+            seq += 1
+        model.end(True, offer, False)
+    assert len(model.queue) == 2 and not model.in_ready()
+    for cycle in range(4 * params.latency):
+        model.begin(True)
+        assert model.in_ready() == (cycle > 0), cycle
+        assert model.outputs()[0], cycle
+        offer = Item(radicand=seq, tag=seq % 256, seq=seq)
+        if model.in_ready():
+            seq += 1
+        model.end(True, offer, True)

@@ -1,6 +1,7 @@
 // Bound checker for the isqrt ports: valid/ready rules on both sides, results
-// counted in and out, exact latency in advancing cycles, and each result's
-// tag and value against its own radicand (root**2 + rem = X, rem <= 2*root).
+// counted in and out, in_ready and out_valid cycle for cycle from its own copy
+// of the stages and the output buffer, and each result's tag and value
+// against its own radicand (root**2 + rem = X, rem <= 2*root).
 // Simulation only: its reset-seen flag is the one initialised variable here.
 module sq_io_chk
   import sq_pkg::*;
@@ -26,29 +27,39 @@ module sq_io_chk
 );
 
   localparam int unsigned LATENCY = latency(ROOT_W, BITS_PER_CYCLE);
+  localparam int unsigned NUM_STAGES = num_stages(ROOT_W, BITS_PER_CYCLE);
+  // The output buffer holds at most two results.
+  localparam int unsigned BUFFER_DEPTH = 2;
   // root**2 + rem is below 2**(2*ROOT_W + 1) even for a wrong result.
   localparam int unsigned CHECK_W = 2 * ROOT_W + 2;
 
   // Before the first reset the block holds random state and nothing can be
   // checked; this simulation-only flag is the one value known from time zero.
   /* verilator lint_off PROCASSINIT */  // flag must be known before any reset
-  bit                                        reset_seen = 1'b0;
+  bit                                             reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  // The checker's own copy of the pipeline: slot i is what the design's
-  // slot i+1 must hold, shifted on every advancing cycle.
-  logic        [LATENCY-1:0]                 slot_valid_q;
-  logic        [LATENCY-1:0][RADICAND_W-1:0] slot_radicand_q;
-  logic        [LATENCY-1:0][     TAG_W-1:0] slot_tag_q;
-  logic                                      out_of_reset_q;
-  int unsigned                               count_in_q;
-  int unsigned                               count_out_q;
-  int unsigned                               in_flight;
-  logic                                      advance;
-  logic                                      transfer_in;
-  logic                                      transfer_out;
-  logic        [CHECK_W-1:0]                 scaled_expected;
-  logic        [CHECK_W-1:0]                 root_squared_plus_rem;
-  logic        [  REM_W-1:0]                 root_twice;
+  // The checker's own copy of the cycle-accurate rule: the stage slots,
+  // which shift when its ready flop is high, and the output buffer as a
+  // queue of at most two radicands, head at entry 0.
+  logic                                           ready_q;
+  logic        [  NUM_STAGES-1:0]                 stage_valid_q;
+  logic        [  NUM_STAGES-1:0][RADICAND_W-1:0] stage_radicand_q;
+  logic        [  NUM_STAGES-1:0][     TAG_W-1:0] stage_tag_q;
+  int unsigned                                    queue_count_q;
+  logic        [BUFFER_DEPTH-1:0][RADICAND_W-1:0] queue_radicand_q;
+  logic        [BUFFER_DEPTH-1:0][     TAG_W-1:0] queue_tag_q;
+  logic                                           out_of_reset_q;
+  int unsigned                                    count_in_q;
+  int unsigned                                    count_out_q;
+  int unsigned                                    in_flight;
+  logic                                           queue_pop;
+  logic                                           queue_push;
+  int unsigned                                    queue_count_next;
+  logic                                           transfer_in;
+  logic                                           transfer_out;
+  logic        [     CHECK_W-1:0]                 scaled_expected;
+  logic        [     CHECK_W-1:0]                 root_squared_plus_rem;
+  logic        [       REM_W-1:0]                 root_twice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,28 +68,37 @@ module sq_io_chk
   end
 
   always_comb begin
-    advance      = !out_valid || out_ready;
-    transfer_in  = in_valid && in_ready;
-    transfer_out = out_valid && out_ready;
-    in_flight    = 0;
-    for (int i = 0; i < int'(LATENCY); i++) begin
-      in_flight = in_flight + int'(slot_valid_q[i]);
+    transfer_in      = in_valid && in_ready;
+    transfer_out     = out_valid && out_ready;
+    queue_pop        = (queue_count_q != 0) && out_ready;
+    queue_push       = ready_q && stage_valid_q[NUM_STAGES-1];
+    queue_count_next = queue_count_q - int'(queue_pop) + int'(queue_push);
+    in_flight        = queue_count_q;
+    for (int k = 0; k < int'(NUM_STAGES); k++) begin
+      in_flight = in_flight + int'(stage_valid_q[k]);
     end
-    scaled_expected = CHECK_W'(slot_radicand_q[LATENCY-1]) << (2 * FRAC_BITS);
+    scaled_expected = CHECK_W'(queue_radicand_q[0]) << (2 * FRAC_BITS);
     root_squared_plus_rem = CHECK_W'(out_root) * CHECK_W'(out_root) + CHECK_W'(out_rem);
     root_twice = {out_root, 1'b0};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q   <= '0;
+      ready_q        <= 1'b0;
+      stage_valid_q  <= '0;
+      queue_count_q  <= 0;
       out_of_reset_q <= 1'b0;
       count_in_q     <= 0;
       count_out_q    <= 0;
     end else begin
       out_of_reset_q <= 1'b1;
-      if (advance) begin
-        slot_valid_q <= {slot_valid_q[LATENCY-2:0], transfer_in};
+      ready_q        <= queue_count_next < BUFFER_DEPTH;
+      queue_count_q  <= queue_count_next;
+      if (ready_q) begin
+        for (int k = int'(NUM_STAGES) - 1; k > 0; k--) begin
+          stage_valid_q[k] <= stage_valid_q[k-1];
+        end
+        stage_valid_q[0] <= in_valid;
       end
       count_in_q  <= count_in_q + int'(transfer_in);
       count_out_q <= count_out_q + int'(transfer_out);
@@ -86,9 +106,23 @@ module sq_io_chk
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      slot_radicand_q <= {slot_radicand_q[LATENCY-2:0], in_radicand};
-      slot_tag_q      <= {slot_tag_q[LATENCY-2:0], in_tag};
+    if (ready_q) begin
+      for (int k = int'(NUM_STAGES) - 1; k > 0; k--) begin
+        stage_radicand_q[k] <= stage_radicand_q[k-1];
+        stage_tag_q[k]      <= stage_tag_q[k-1];
+      end
+      stage_radicand_q[0] <= in_radicand;
+      stage_tag_q[0]      <= in_tag;
+    end
+    // The head leaves, the entry behind it moves up, and a pushed result
+    // joins at the tail that remains.
+    if (queue_pop) begin
+      queue_radicand_q[0] <= queue_radicand_q[1];
+      queue_tag_q[0]      <= queue_tag_q[1];
+    end
+    if (queue_push) begin
+      queue_radicand_q[queue_count_q-int'(queue_pop)] <= stage_radicand_q[NUM_STAGES-1];
+      queue_tag_q[queue_count_q-int'(queue_pop)]      <= stage_tag_q[NUM_STAGES-1];
     end
   end
 
@@ -124,15 +158,15 @@ module sq_io_chk
 
   ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
-    out_of_reset_q |-> (in_ready == advance))
-  else $error("sq_io_chk: in_ready is not !out_valid || out_ready");
+    out_of_reset_q |-> (in_ready == (queue_count_q < BUFFER_DEPTH)))
+  else $error("sq_io_chk: in_ready is not high exactly when the buffer holds fewer than two");
 
   // No result created: never more out than in, and the difference is what
-  // the checker's own pipeline copy holds.
+  // the checker's own copy holds.
   none_created :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
-    (count_in_q - count_out_q) <= LATENCY)
-  else $error("sq_io_chk: more results out than radicands in, or more in flight than LATENCY");
+    (count_in_q - count_out_q) <= LATENCY + 1)
+  else $error("sq_io_chk: more results out than radicands in, or more in flight than LATENCY + 1");
 
   none_lost :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
@@ -141,17 +175,17 @@ module sq_io_chk
 
   exact_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
-    out_valid == slot_valid_q[LATENCY-1])
-  else $error("sq_io_chk: out_valid is not exactly LATENCY advancing cycles after a transfer in");
+    out_valid == (queue_count_q != 0))
+  else $error("sq_io_chk: out_valid is not in the cycle the cycle-accurate rule gives");
 
   result_tag :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
-    out_valid && slot_valid_q[LATENCY-1] |-> (out_tag == slot_tag_q[LATENCY-1]))
+    out_valid && (queue_count_q != 0) |-> (out_tag == queue_tag_q[0]))
   else $error("sq_io_chk: a result carries the wrong tag");
 
   result_value :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || $time == 0)
-    out_valid && slot_valid_q[LATENCY-1] |-> (root_squared_plus_rem == scaled_expected))
+    out_valid && (queue_count_q != 0) |-> (root_squared_plus_rem == scaled_expected))
   else $error("sq_io_chk: out_root**2 + out_rem is not the radicand times 4**FRAC_BITS");
 
   remainder_in_range :
@@ -160,7 +194,7 @@ module sq_io_chk
   else $error("sq_io_chk: out_rem is above 2*out_root");
 
   // Cover points. A result is handed over when out_valid and out_ready are
-  // high; its radicand is the checker's copy in the output slot. The integer
+  // high; its radicand is the head of the checker's copy of the buffer. The integer
   // root of that radicand is out_root without its FRAC_BITS fraction bits,
   // so squares and their neighbours are found at every FRAC_BITS.
   logic                  result_out;
@@ -192,8 +226,8 @@ module sq_io_chk
   end
 
   always_comb begin
-    result_out           = transfer_out && slot_valid_q[LATENCY-1];
-    result_radicand      = slot_radicand_q[LATENCY-1];
+    result_out           = transfer_out && (queue_count_q != 0);
+    result_radicand      = queue_radicand_q[0];
     radicand_wide        = CHECK_W'(result_radicand);
     integer_root         = CHECK_W'(out_root >> FRAC_BITS);
     integer_root_squared = integer_root * integer_root;
