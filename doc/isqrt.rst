@@ -559,6 +559,13 @@ for ``LATENCY`` cycles, then    back-pressure diagram, stalls   ``c_stall_releas
 released; an offer waiting for  at every stage, corner values   ``c_transfer_both`` (io); ``c_result_held`` (fix)
 ``in_ready``; a transfer on     held
 both sides
+the output buffer: a result     random handshakes,              ``c_skid_filled``, ``c_skid_released``,
+into the skid entry, the skid   back-pressure diagram,          ``c_buffer_full_held``,
+entry moving to the first, the  throughput after back-pressure  ``c_through_taken_first``,
+buffer full and held, a result                                  ``c_bubble_vanished`` (fix)
+into a first entry taken in
+the same cycle, a bubble
+vanishing at a held output
 a stall at every stage          stalls at every stage, random   ``c_stall_full``, ``c_stall_with_bubbles``,
                                 handshakes                      ``c_stall_empty_stages``,
                                                                 ``c_stall_every_stage_valid``,
@@ -603,6 +610,42 @@ cycle, since the hold assertion stops the simulation at the next rising
 edge. Each corner point exists in every build and can be hit only in
 builds with its parameter value, so a value that no build tests shows as
 never hit.
+
+Formal proofs
+=============
+
+``make formal-isqrt`` proves with SymbiYosys in prove mode (k-induction,
+``smtbmc yices``, depth 8), from the harness
+``tests/isqrt/formal/sq_formal_block.sv`` (``sq_block.sby``), at
+``RADICAND_W`` 8, where the solver finishes: tasks ``w8_b1``, ``w8_b2`` and
+``w8_b4`` (``BITS_PER_CYCLE`` 1, 2, 4: four, two and one stages) and
+``w8_f2_b2`` (``FRAC_BITS`` 2). Reset in the first cycle; the upstream keeps
+its offers (the upstream obligation is assumed, not proved). Each task must
+end PASS within its 60 s limit.
+
+=========================================  ====================================  ==========================================
+property                                   harness assertion                     bound checker assertions
+=========================================  ====================================  ==========================================
+``out_valid`` holds with its result until  ``a_out_held``                        sq_io_chk: ``out_valid_held``
+``out_ready``
+``in_ready`` and ``out_valid`` low in      ``a_reset_quiet``                     sq_io_chk: ``reset_quiet``
+reset
+``in_ready`` high exactly when the buffer  ``a_ready_rule``                      sq_io_chk: ``ready_rule``,
+holds fewer than two results, low in the                                         ``ready_first_cycle_low``; sq_fix_chk:
+release cycle                                                                    ``advance_rule``
+no result created or lost: what the block  ``a_none_created_or_lost``,           sq_io_chk: ``none_lost``,
+holds is accepted minus taken, at most     ``a_in_flight_bound``                 ``none_created``; sq_fix_chk:
+``LATENCY + 1``                                                                  ``buffer_fill``
+any accepted radicand, once the results    ``a_watched_in_turn_and_exact``       sq_io_chk: ``result_tag``,
+ahead of it are taken, is on the outputs                                         ``result_value``,
+with its tag, ``root**2 <= X``,                                                  ``remainder_in_range``
+``X < (root+1)**2`` and
+``rem = X - root**2``
+=========================================  ====================================  ==========================================
+
+The watched radicand is any one: a free input picks the radicand accepted
+in its cycle, and the harness follows it through the stages and the buffer,
+so order, tags and the exact result hold for every radicand.
 
 Implementation
 ==============

@@ -1098,8 +1098,8 @@ read address >= ``DEPTH``      out-of-range (second             ``c_result_addr_
 write address >= ``DEPTH``     out-of-range                     ``c_write_addr_err`` (top)
 request dropped before grant   dropped-request runs             ``c_wr_req_dropped``, ``c_rd_req_dropped``,
                                                                 ``c_rd_addr_changed`` (top)
-write-back cancelled           hazard tests, snoop in each      ``c_wb_cancelled_in_d``, ``c_wb_cancelled_in_c``,
-                               stage, queue kills               ``c_wb_cancelled_in_s`` (pipe);
+write-back cancelled           hazard tests, snoop in stages    ``c_wb_cancelled_in_c``,
+                               C and S, queue kills             ``c_wb_cancelled_in_s`` (pipe);
                                                                 ``c_wb_cancelled_in_queue`` (scrub)
 write-back queue full          queue overflow, fill and drain   ``c_queue_full``, ``c_wb_drop`` (scrub)
 upset in a protected register  replica upsets in every unit,    ``c_upset_frame``, ``c_upset_sweep_ptr``,
@@ -1207,8 +1207,10 @@ no.    harness assertions                            bound checker assertions
                                                      ``a_rd_gnt_in_slot``, ``a_wr_gnt_given``,
                                                      ``a_rd_gnt_given``
 3      ``a_token_transit``, ``a_latency_rd_valid``   ns_pipe_chk: ``token_delivered``,
-                                                     ``token_in_order``, ``snoop_clears_*``;
-                                                     ns_top_chk: ``a_rd_valid_latency``
+                                                     ``token_in_order``, ``snoop_skips_d``,
+                                                     ``snoop_clears_c``, ``snoop_clears_s``;
+                                                     ns_top_chk: ``a_rd_valid_latency``,
+                                                     ``a_snoop_no_read_in_m_or_d``
 4      ``a_hazard_wb_not_overtaken``                 ns_scrub_chk: ``a_wb_not_overtaken``
 5      ``a_mem_in_range``, ``a_mem_no_oor_access``,  ns_top_chk: ``a_mem_addr_in_range``,
        ``a_mem_we_slot``                             ``a_mem_no_oor_access``, ``a_mem_we_slot``
