@@ -87,6 +87,9 @@ COVERAGE_BLOCKS += cfg_bank
 cfg_bank_GATE_TESTS := tests/gate/test_gate_cfg_bank.py
 GATE_BLOCKS += cfg_bank
 cfg_bank_TB_HDL := $(wildcard tests/cfg_bank/hdl/*.sv)
+# SymbiYosys proof files; their file paths are relative to the repository root.
+cfg_bank_FORMAL := $(addprefix tests/cfg_bank/formal/,cb_bank.sby cb_tmr.sby)
+FORMAL_BLOCKS += cfg_bank
 
 BLOCKS += evt_builder
 

@@ -4,10 +4,12 @@
 module cb_apb_chk
   import cb_pkg::*;
 #(
-    parameter int unsigned NUM_REGS   = 16,
-    parameter int unsigned NUM_STATUS = 4,
-    parameter int unsigned ADDR_W     = 12,
-    parameter word_t       KEY        = DEFAULT_KEY
+    parameter int unsigned                NUM_REGS       = 16,
+    parameter int unsigned                NUM_STATUS     = 4,
+    parameter int unsigned                ADDR_W         = 12,
+    parameter int unsigned                COUNT_W        = 16,
+    parameter word_t                      KEY            = DEFAULT_KEY,
+    parameter word_t       [NUM_REGS-1:0] WRITABLE_MASKS = DEFAULT_WRITABLE_MASKS[NUM_REGS-1:0]
 ) (
     input logic                   clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
@@ -23,32 +25,43 @@ module cb_apb_chk
     input word_t                  prdata,
     input logic                   pready,
     input logic                   pslverr,
-    input word_t   [NUM_REGS-1:0] cfg_value
+    input word_t   [NUM_REGS-1:0] cfg_value,
+    // The lock and the upset monitor's state, inside the top.
+    input logic                   lock_apb_locked_q,
+    input mon_rd_t                mon_apb_rd_q
 );
 
   localparam int unsigned STATUS_BASE = NUM_REGS * WORD_BYTES;
   localparam int unsigned STATUS_END = (NUM_REGS + NUM_STATUS) * WORD_BYTES;
+  localparam longint unsigned COUNT_MAX = (longint'(1) << COUNT_W) - 1;
 
-  int unsigned                addr;
-  logic                       aligned;
-  logic                       hit_cfg;
-  logic                       hit_status;
-  logic                       hit_lock;
-  logic                       mapped;
-  logic                       access;
-  logic                       expect_err;
-  logic                       lock_write;
-  logic        [NUM_REGS-1:0] cfg_write;
-  logic                       setup_seen_q;
-  logic                       read_setup_q;
-  logic                       locked_ref_q;
-  logic        [  ADDR_W-1:0] paddr_q;
-  logic                       pwrite_q;
-  word_t                      pwdata_q;
-  strobe_t                    pstrb_q;
-  logic        [  PROT_W-1:0] pprot_q;
-  word_t       [NUM_REGS-1:0] cfg_value_q;
-  logic        [NUM_REGS-1:0] cfg_write_q;
+  int unsigned                    addr;
+  logic                           aligned;
+  logic                           hit_cfg;
+  logic                           hit_status;
+  logic                           hit_lock;
+  logic                           mapped;
+  logic                           access;
+  logic                           expect_err;
+  logic                           lock_write;
+  logic            [NUM_REGS-1:0] cfg_write;
+  logic                           setup_seen_q;
+  logic                           read_setup_q;
+  logic                           locked_ref_q;
+  logic            [  ADDR_W-1:0] paddr_q;
+  logic                           pwrite_q;
+  word_t                          pwdata_q;
+  strobe_t                        pstrb_q;
+  logic            [  PROT_W-1:0] pprot_q;
+  word_t           [NUM_REGS-1:0] cfg_value_q;
+  logic            [NUM_REGS-1:0] cfg_write_q;
+  word_t                          lanes;
+  word_t                          lanes_q;
+  logic                           pslverr_q;
+  logic                           locked_q;
+  mon_rd_t                        mon_q;
+  longint unsigned                count;
+  longint unsigned                count_q;
 
   // The checker's own decode, written from the register map.
   always_comb begin
@@ -67,6 +80,11 @@ module cb_apb_chk
     for (int n = 0; n < int'(NUM_REGS); n++) begin
       cfg_write[n] = access && pwrite && !pslverr && (pstrb != '0) && (addr == n * WORD_BYTES);
     end
+    for (int lane = 0; lane < int'(NUM_LANES); lane++) begin
+      lanes[lane*LANE_W+:LANE_W] = {LANE_W{pstrb[lane]}};
+    end
+    count   = longint'(mon_apb_rd_q.upset_count);
+    count_q = longint'(mon_q.upset_count);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,6 +111,10 @@ module cb_apb_chk
     pprot_q     <= pprot;
     cfg_value_q <= cfg_value;
     cfg_write_q <= cfg_write;
+    lanes_q     <= lanes;
+    pslverr_q   <= pslverr;
+    locked_q    <= lock_apb_locked_q;
+    mon_q       <= mon_apb_rd_q;
   end
 
   // Every property is off during reset and at time 0, where the simulator
@@ -153,6 +175,33 @@ module cb_apb_chk
         cfg_value[n] != cfg_value_q[n] |-> cfg_write_q[n])
     else $error("cb_apb_chk: cfg_value[%0d] changed without a successful write to it", n);
   end
+
+  // The properties that the formal proofs also show (see the specification,
+  // "Formal proofs"): a write changes only writable bits in strobed lanes;
+  // an error response changes no register (the configuration, the lock and
+  // the interrupt enable hold, no sticky bit falls, the counter only
+  // counts); the lock follows the key rule of the checker's own lock state.
+  for (genvar n = 0; n < int'(NUM_REGS); n++) begin : gen_cfg_mask
+    a_cfg_change_in_mask_and_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        ((cfg_value[n] ^ cfg_value_q[n]) & ~(cfg_write_q[n] ? (WRITABLE_MASKS[n] & lanes_q) : '0))
+        == '0)
+    else $error("cb_apb_chk: a bit of cfg_value[%0d] changed outside the mask or the lanes", n);
+  end
+
+  a_error_changes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      pslverr_q |-> (cfg_value == cfg_value_q) && (lock_apb_locked_q == locked_q)
+      && (mon_apb_rd_q.irq_en == mon_q.irq_en)
+      && ((mon_q.upset_cfg & ~mon_apb_rd_q.upset_cfg) == '0)
+      && ((mon_q.upset_ctl & ~mon_apb_rd_q.upset_ctl) == '0)
+      && ((count == count_q) || ((count_q < COUNT_MAX) && (count == count_q + 1))))
+  else $error("cb_apb_chk: an access answered with pslverr changed a register");
+
+  a_lock_key_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      lock_apb_locked_q == locked_ref_q)
+  else $error("cb_apb_chk: the lock state differs from the key rule applied to the bus");
 
   // Cover points. Successful transfers by register, every error response,
   // each register read before any write to it since reset, back-to-back
@@ -325,8 +374,10 @@ module cb_apb_chk
 endmodule
 
 bind cfg_bank cb_apb_chk #(
-    .NUM_REGS  (NUM_REGS),
-    .NUM_STATUS(NUM_STATUS),
-    .ADDR_W    (ADDR_W),
-    .KEY       (KEY)
+    .NUM_REGS      (NUM_REGS),
+    .NUM_STATUS    (NUM_STATUS),
+    .ADDR_W        (ADDR_W),
+    .COUNT_W       (COUNT_W),
+    .KEY           (KEY),
+    .WRITABLE_MASKS(WRITABLE_MASKS)
 ) u_cb_apb_chk (.*);
