@@ -409,13 +409,32 @@ would overwrite data a client wrote after the read that found the error. In
 the cycle of each in-range client write's memory access (W+1), its address,
 the write snoop, is compared with:
 
-* the tokens in stages D, C and S, whose ``wb_ok`` is cleared on a match
+* the tokens in stages C and S, whose ``wb_ok`` is cleared on a match
   (the S token's match also clears ``wb_ok`` in the result moving into the
   queue in that very cycle);
 * every queue entry, which is killed on a match.
 
-A token in stage M in cycle W+1 cannot exist: that cycle's memory access is
-the write itself.
+No read token is in stage M or D in cycle W+1, at any legal ``FRAME_LEN``:
+the access in stage M is the write itself, and stage D holds the command of
+the slot before the write slot, the write-back slot at ``FRAME_LEN`` 4 or an
+idle slot above it, neither of which issues a read. So the snoop is not
+compared with those stages. Which reads the compare must see follows from
+the slot order alone; the top-level checker asserts that no write snoop
+meets a valid read token in stage M or D, so a change of slot order that
+puts a read there fails every test that writes, instead of letting a scrub
+write-back overwrite newer client data.
+
+In cycle W+1 each stage holds the command of the slot that many cycles
+back:
+
+=======  ====================  ==========================  ==========================
+stage    issued in             ``FRAME_LEN`` 4             ``FRAME_LEN`` 5
+=======  ====================  ==========================  ==========================
+M        W                     the write itself            the write itself
+D        W-1, the last phase   write-back: no read token   idle: no read token
+C        W-2                   scrub read                  write-back: no read token
+S        W-3                   client read                 scrub read
+=======  ====================  ==========================  ==========================
 
 Exact write-back slot
 ---------------------
@@ -1008,7 +1027,8 @@ ns_top_chk       request held with stable address and data until its grant
                  writes only in the cycle after a write-back slot, each of
                  ``INIT_DATA`` with a zero syndrome to the next address from
                  0; ``init_done`` exactly two cycles after ``init_busy``'s
-                 last high cycle
+                 last high cycle; no write snoop meets a valid read token in
+                 stage M or D (the slot order the snoop compare relies on)
 ===============  ==============================================================
 
 Verification
@@ -1078,8 +1098,8 @@ read address >= ``DEPTH``      out-of-range (second             ``c_result_addr_
 write address >= ``DEPTH``     out-of-range                     ``c_write_addr_err`` (top)
 request dropped before grant   dropped-request runs             ``c_wr_req_dropped``, ``c_rd_req_dropped``,
                                                                 ``c_rd_addr_changed`` (top)
-write-back cancelled           hazard tests, snoop in each      ``c_wb_cancelled_in_d``, ``c_wb_cancelled_in_c``,
-                               stage, queue kills               ``c_wb_cancelled_in_s`` (pipe);
+write-back cancelled           hazard tests, snoop in stages    ``c_wb_cancelled_in_c``,
+                               C and S, queue kills             ``c_wb_cancelled_in_s`` (pipe);
                                                                 ``c_wb_cancelled_in_queue`` (scrub)
 write-back queue full          queue overflow, fill and drain   ``c_queue_full``, ``c_wb_drop`` (scrub)
 upset in a protected register  replica upsets in every unit,    ``c_upset_frame``, ``c_upset_sweep_ptr``,
@@ -1187,8 +1207,10 @@ no.    harness assertions                            bound checker assertions
                                                      ``a_rd_gnt_in_slot``, ``a_wr_gnt_given``,
                                                      ``a_rd_gnt_given``
 3      ``a_token_transit``, ``a_latency_rd_valid``   ns_pipe_chk: ``token_delivered``,
-                                                     ``token_in_order``, ``snoop_clears_*``;
-                                                     ns_top_chk: ``a_rd_valid_latency``
+                                                     ``token_in_order``, ``snoop_skips_d``,
+                                                     ``snoop_clears_c``, ``snoop_clears_s``;
+                                                     ns_top_chk: ``a_rd_valid_latency``,
+                                                     ``a_snoop_no_read_in_m_or_d``
 4      ``a_hazard_wb_not_overtaken``                 ns_scrub_chk: ``a_wb_not_overtaken``
 5      ``a_mem_in_range``, ``a_mem_no_oor_access``,  ns_top_chk: ``a_mem_addr_in_range``,
        ``a_mem_we_slot``                             ``a_mem_no_oor_access``, ``a_mem_we_slot``
