@@ -1,0 +1,1 @@
+# safe_seq bound checkers, one file per checker module
