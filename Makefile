@@ -110,6 +110,8 @@ evt_builder_SYSTEM_HDL := tests/evt_builder/hdl/eb_scrub_system.sv
 evt_builder_SYSTEM_WITH := nibble_scrub
 evt_builder_TB_HDL := $(filter-out $(evt_builder_SYSTEM_HDL),$(wildcard tests/evt_builder/hdl/*.sv))
 
+BLOCKS += safe_seq
+
 safe_seq_RTL := rtl/safe_seq/safe_seq.f
 safe_seq_CHK := rtl/safe_seq/chk/chk.f
 safe_seq_TESTS := tests/safe_seq
@@ -120,6 +122,7 @@ safe_seq_default_PARAMS :=
 # inputs, a low repeat limit, a short fault counter, no TMR.
 safe_seq_small_PARAMS := PRESCALE=3 TIME_W=4 NUM_FAULT=3 REPEAT_LIMIT=2 COUNT_W=3 TMR_CTRL=0
 safe_seq_TMR := yes
+COVERAGE_BLOCKS += safe_seq
 safe_seq_TB_HDL := $(wildcard tests/safe_seq/hdl/*.sv)
 
 # Files a block's lint reads: design, checkers and bench-side HDL.
