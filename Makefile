@@ -122,6 +122,9 @@ safe_seq_default_PARAMS :=
 # inputs, a low repeat limit, a short fault counter, no TMR.
 safe_seq_small_PARAMS := PRESCALE=3 TIME_W=4 NUM_FAULT=3 REPEAT_LIMIT=2 COUNT_W=3 TMR_CTRL=0
 safe_seq_TMR := yes
+# SymbiYosys proof files; their file paths are relative to the repository root.
+safe_seq_FORMAL := $(addprefix tests/safe_seq/formal/,wd_block.sby wd_tmr.sby)
+FORMAL_BLOCKS += safe_seq
 COVERAGE_BLOCKS += safe_seq
 safe_seq_TB_HDL := $(wildcard tests/safe_seq/hdl/*.sv)
 
