@@ -1,0 +1,1 @@
+"""safe_seq model, bench, stimulus generators and their pytest runners."""

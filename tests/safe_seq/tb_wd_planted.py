@@ -1,0 +1,202 @@
+"""safe_seq with states planted in every replica of a register, which the block cannot reach by
+itself: an illegal sequencer state in every state (SAFE_ENTRY in the next cycle, the full
+sequence, LATCHED again from LATCHED), random register contents followed by random traffic, and
+the jumps that each break a rule a bound checker guards. The model takes the same planted value,
+so every output is still compared with it in every cycle.
+
+Without the checkers each test must pass; with them, each trip_* test must stop at the assertion
+that guards the broken rule (see the pytest file)."""
+
+import cocotb
+
+from safe_seq.wd_bench import Bench
+from safe_seq.wd_model import (CAUSE_SEQ_ILLEGAL, SEEN_ILLEGAL, ST_ENTRY_RAMP, ST_ENTRY_RESET,
+                               ST_LATCHED, ST_RUN, ST_SAFE, ST_WARN, STATE_NAMES)
+from safe_seq.wd_stim import RandomTraffic, back_to_run, enter, fresh_run, kick, until_state
+
+SEED = 97
+STATE = "u_seq.u_state_tmr"
+STEP = "u_seq.u_step_tmr"
+HV = "u_seq.u_hv_tmr"
+COUNT = "u_cause.u_count_tmr"
+
+
+async def new_bench(dut, seed, **config):
+    bench = Bench(dut, seed)
+    top = bench.params.time_max
+    bench.config.update(win_open_ticks=0, timeout_ticks=top, warn_ticks=min(3, top),
+                        ramp_ticks=min(3, top), reset_ticks=min(3, top))
+    bench.config.update(config)
+    await bench.start()
+    return bench
+
+
+def expect(got, where, **values):
+    wrong = {name: (got[name], value) for name, value in values.items() if got[name] != value}
+    assert not wrong, f"{where}: (got, specified) {wrong}"
+
+
+async def plant(bench, path, value):
+    """value in every replica of the register at path, in the coming cycle; returns its
+    outputs."""
+    bench.load_at(bench.cycle + 1, path, value)
+    return await bench.step()
+
+
+@cocotb.test()
+async def illegal_state_every_state(dut):
+    """Codes 6 and 7 planted in every state: in that cycle the outputs of ENTRY_RAMP (high voltage
+    off, readout on, controller released, no warning) and the code itself on seq_state; in the
+    next cycle ENTRY_RAMP with the illegal-state cause recorded, and SAFE_ENTRY runs in full to
+    SAFE, or to LATCHED when planted in LATCHED (repeat count at the limit). Fault inputs and
+    kicks in the illegal cycle are not seen."""
+    bench = await new_bench(dut, SEED)
+    prm = bench.params
+    model = bench.model
+    states = [ST_RUN, ST_WARN, ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_SAFE, ST_LATCHED]
+    if prm.repeat_limit == 1:
+        states.remove(ST_WARN)
+    for state in states:
+        for code in (6, 7):
+            await fresh_run(bench)
+            await enter(bench, state)
+            count = model.count
+            repeat = model.repeat
+            bench.load_at(bench.cycle + 1, STATE, code)
+            got = await bench.step(dict(kick(model.expected_key), fault_in=prm.fault_mask,
+                                        safe_req=1, cause_clr=1))
+            where = f"code {code} planted in {STATE_NAMES[state]}"
+            expect(got, where, seq_state=code, hv_en=0, readout_en=1, ctrl_rst_n=1, warn=0)
+            got = await bench.step()
+            expect(got, where + ", next cycle", seq_state=ST_ENTRY_RAMP, hv_en=0,
+                   last_cause=CAUSE_SEQ_ILLEGAL, first_cause=CAUSE_SEQ_ILLEGAL,
+                   cause_seen=1 << SEEN_ILLEGAL, fault_count=1, repeat_count=repeat)
+            del count
+            await until_state(bench, (ST_ENTRY_RESET,))
+            await until_state(bench, (ST_SAFE, ST_LATCHED))
+            final = ST_LATCHED if repeat >= prm.repeat_limit else ST_SAFE
+            assert model.state == final, f"{where}: ended in {STATE_NAMES[model.state]}"
+            await back_to_run(bench)
+    dut._log.info("illegal states: %d cycles compared", bench.compared)
+
+
+def random_contents(bench):
+    """A random value for every register, each within what its state allows: the prescaler
+    below PRESCALE, the repeat count at most REPEAT_LIMIT, the high-voltage flag only in RUN and
+    WARN, the non-recoverable flag only in WARN, cause codes that exist."""
+    prm, rng = bench.params, bench.rng
+    state = rng.choice([ST_RUN, ST_RUN, ST_WARN, ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_SAFE,
+                        ST_LATCHED])
+    codes = [0, 1, 2, 3, 4, 5] + [16 + index for index in range(prm.num_fault)]
+    values = {
+        "u_window.u_ticks_tmr": rng.randint(0, prm.time_max),
+        "u_window.u_key_tmr": rng.getrandbits(1),
+        STATE: state,
+        STEP: rng.randint(0, prm.time_max),
+        "u_seq.u_repeat_tmr": prm.repeat_limit if state == ST_LATCHED else
+        rng.randint(0, prm.repeat_limit),
+        HV: rng.getrandbits(1) if state in (ST_RUN, ST_WARN) else 0,
+        "u_seq.u_fatal_tmr": rng.getrandbits(1) if state == ST_WARN else 0,
+        "u_cause.u_first_tmr": rng.choice(codes),
+        "u_cause.u_last_tmr": rng.choice(codes),
+        "u_cause.u_seen_tmr": rng.getrandbits(prm.num_cause),
+        COUNT: rng.randint(0, prm.count_max),
+    }
+    if prm.prescale > 1:
+        values["u_prescaler.gen_count.u_presc_tmr"] = rng.randrange(prm.prescale)
+    return values
+
+
+@cocotb.test()
+async def random_initial_state(dut):
+    """Random contents in every register at once (all replicas alike), then random traffic; the
+    model starts from the same contents. Forty times, with a reset after every fourth."""
+    bench = await new_bench(dut, SEED + 1)
+    prm, rng = bench.params, bench.rng
+    traffic = RandomTraffic(rng, prm)
+    for trial in range(40):
+        for path, value in random_contents(bench).items():
+            bench.load_at(bench.cycle + 1, path, value)
+        bench.traffic = traffic
+        await bench.run(rng.randint(20, 120))
+        bench.traffic = None
+        if trial % 4 == 3:
+            bench.reset_after_sample()
+            await bench.step()
+            await bench.reset(1)
+    dut._log.info("random initial state: %d cycles compared", bench.compared)
+
+
+@cocotb.test()
+async def trip_illegal_state(dut):
+    bench = await new_bench(dut, SEED + 2)
+    await plant(bench, STATE, 6)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_safe_left(dut):
+    """RUN planted in SAFE: SAFE left without an exit command."""
+    bench = await new_bench(dut, SEED + 3)
+    await enter(bench, ST_SAFE)
+    await bench.step()
+    got = await plant(bench, STATE, ST_RUN)
+    expect(got, "RUN planted in SAFE", seq_state=ST_RUN, readout_en=1)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_latched_left(dut):
+    """SAFE planted in LATCHED: the controller released without a ground command."""
+    bench = await new_bench(dut, SEED + 4)
+    await enter(bench, ST_LATCHED)
+    await bench.step()
+    got = await plant(bench, STATE, ST_SAFE)
+    expect(got, "SAFE planted in LATCHED", seq_state=ST_SAFE, ctrl_rst_n=1)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_readout_early(dut):
+    """The step counter planted at the ramp-down time in ENTRY_RAMP's second cycle: the readout
+    goes off one ramp-down time too early, high voltage having been off two cycles."""
+    bench = await new_bench(dut, SEED + 5)
+    await enter(bench, ST_ENTRY_RAMP)
+    await bench.step()
+    await plant(bench, STEP, bench.config["ramp_ticks"])
+    got = await bench.step()
+    expect(got, "ramp cut short", seq_state=ST_ENTRY_RESET, readout_en=0)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_reset_short(dut):
+    """The step counter planted at the reset time in ENTRY_RESET's second cycle: the controller
+    reset pulse lasts two cycles."""
+    bench = await new_bench(dut, SEED + 6)
+    await enter(bench, ST_ENTRY_RESET)
+    await bench.step()
+    await plant(bench, STEP, bench.config["reset_ticks"])
+    got = await bench.step()
+    expect(got, "reset cut short", seq_state=ST_SAFE, ctrl_rst_n=1)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_hv_without_command(dut):
+    """The high-voltage flag planted in RUN: hv_en rises without a command."""
+    bench = await new_bench(dut, SEED + 7)
+    await bench.run(2)
+    got = await plant(bench, HV, 1)
+    expect(got, "HV planted in RUN", hv_en=1, seq_state=ST_RUN)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_count_jump(dut):
+    """The fault counter planted two above its value: a step of two without events."""
+    bench = await new_bench(dut, SEED + 8)
+    await bench.run(2)
+    got = await plant(bench, COUNT, 2)
+    expect(got, "count planted", fault_count=2)
+    await bench.run(3)
