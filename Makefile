@@ -127,6 +127,9 @@ safe_seq_FORMAL := $(addprefix tests/safe_seq/formal/,wd_block.sby wd_tmr.sby)
 FORMAL_BLOCKS += safe_seq
 COVERAGE_BLOCKS += safe_seq
 safe_seq_TB_HDL := $(wildcard tests/safe_seq/hdl/*.sv)
+# Gate-level tests of the routed netlist (release check).
+safe_seq_GATE_TESTS := tests/gate/test_gate_safe_seq.py
+GATE_BLOCKS += safe_seq
 
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
