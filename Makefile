@@ -110,6 +110,20 @@ evt_builder_SYSTEM_HDL := tests/evt_builder/hdl/eb_scrub_system.sv
 evt_builder_SYSTEM_WITH := nibble_scrub
 evt_builder_TB_HDL := $(filter-out $(evt_builder_SYSTEM_HDL),$(wildcard tests/evt_builder/hdl/*.sv))
 
+BLOCKS += hk_uart
+hk_uart_RTL := rtl/hk_uart/hk_uart.f
+hk_uart_CHK := rtl/hk_uart/chk/chk.f
+hk_uart_TESTS := tests/hk_uart
+hk_uart_FLOW := flow/hk_uart/config.mk
+hk_uart_CONFIGS := default small
+hk_uart_default_PARAMS :=
+# The second configuration: few words, a narrow counter and period, odd
+# parity with two stop bits, no TMR.
+hk_uart_small_PARAMS := NUM_HK=3 NUM_PULSE=2 CNT_W=4 PERIOD_W=12 PARITY=2 STOP_BITS=2 TMR_CTRL=0
+hk_uart_TMR := yes
+COVERAGE_BLOCKS += hk_uart
+hk_uart_TB_HDL := $(wildcard tests/hk_uart/hdl/*.sv)
+
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
 # A block's design and checker files followed by those of the block its
