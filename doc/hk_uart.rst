@@ -95,6 +95,8 @@ name               value                              at the defaults
 ``CHAR_BITS``      ``1 + 8 + (PARITY != 0) +          10
                    STOP_BITS``
 ``FRAME_BITS``     ``NUM_BYTES * CHAR_BITS``          410
+``BYTE_IDX_W``     ``clog2(NUM_BYTES)``               6
+``SHIFT_W``        ``1 + 8 + (PARITY != 0)``          9
 =================  =================================  ===========================
 
 Ports
@@ -327,8 +329,10 @@ TMR register disagree in cycle c (cycles with ``rst_n`` low count not;
 Framer states
 =============
 
-The framer's state is ``fr_state_t``: ``mode`` (``fr_mode_e``, 2 bits) and
-``byte_idx`` (8 bits), the index of the byte in the transmitter. The
+The framer's state is ``fr_state_t`` (a struct of hk_framer): ``mode``
+(``fr_mode_e``, 2 bits) and ``byte_idx`` (``BYTE_IDX_W`` bits, just enough
+for ``LAST_BYTE``, so that every bit toggles in operation), the index of
+the byte in the transmitter. The
 transmitter's step is ``bit_idx`` (4 bits), the character bit on the line.
 
 =============  ==========================  =====================================
@@ -391,8 +395,10 @@ bit end, ``bit_idx`` >= ``CHAR_BITS - 1``  shifted right, 1 in; ``bit_idx`` 0 (t
 otherwise                                  unchanged
 =========================================  ================================================
 
-The shift register is ``CHAR_BITS`` wide; ``uart_tx`` is its bit 0. A
-character loads as ``{stop bits, parity, data, 0}``.
+The shift register holds the start, data and parity bits (``SHIFT_W``
+bits); ``uart_tx`` is its bit 0. A character loads as ``{parity, data,
+0}``; the ones shifted in behind them are the stop bits and the idle
+line.
 
 Bit counter (``bit_left``, 16 bits) and fraction (``frac_acc``, 4 bits),
 at the edge ending cycle c, with the latched D = {I, F}:
@@ -438,18 +444,20 @@ three replicas. With ``TMR_CTRL`` = 0 each is one plain register.
 register                    unit         bits per replica              instance
 ==========================  ===========  ============================  =============================
 period counter              hk_start     ``PERIOD_W``                  ``u_start.u_period_tmr``
-framer state                hk_framer    10 (``fr_state_t``)           ``u_framer.u_state_tmr``
+framer state                hk_framer    ``2 + BYTE_IDX_W``            ``u_framer.u_state_tmr``
 frame counter               hk_framer    16                            ``u_framer.u_fcnt_tmr``
 bit clock                   hk_baud      40 (``baud_state_t``: div     ``u_baud.u_baud_tmr``
                                          20, bit_left 16, frac_acc 4)
-transmitter                 hk_uart_tx   ``CHAR_BITS + 4`` (shift      ``u_tx.u_tx_tmr``
+transmitter                 hk_uart_tx   ``SHIFT_W + 4`` (shift        ``u_tx.u_tx_tmr``
                                          register, ``bit_idx``)
 ==========================  ===========  ============================  =============================
 
 Inside ``ns_tmr_reg`` the replicas are ``replica_q[NUM_REP-1:0][WIDTH-1:0]``,
 writable from the simulator; replica i is bits ``i*WIDTH +: WIDTH``, and the
-struct's fields in declaration order from the top bit. The transmitter's
-struct is ``{shift register [CHAR_BITS-1:0], bit_idx [3:0]}``.
+struct's fields in declaration order from the top bit: ``fr_state_t`` is
+``{mode [1:0], byte_idx}`` (8 bits at the defaults), ``baud_state_t``
+``{div [19:0], bit_left [15:0], frac_acc [3:0]}``, the transmitter's
+``{shift [SHIFT_W-1:0], bit_idx [3:0]}`` (13 bits at the defaults).
 
 A single upset in one replica, in any cycle, leaves ``uart_tx`` and
 ``busy`` cycle for cycle unchanged; only ``tmr_err`` shows it, one cycle
@@ -498,7 +506,7 @@ flops only) and ``c`` (combinational from this cycle's inputs).
 unit            function
 ==============  ================================================================
 hk_pkg          widths, limits, frame layout, character steps, framer modes,
-                state structs
+                the bit clock's state struct
 hk_start        period counter (TMR), start request and accept, overrun counter
                 and its sample
 hk_snapshot     ``NUM_HK`` sample registers

@@ -51,9 +51,6 @@ package hk_pkg;
   localparam int unsigned BYTE_FCNT_LO = 3;
   localparam int unsigned BYTE_LEN = 4;
   localparam int unsigned BYTE_WORDS = 5;
-  localparam int unsigned BYTE_IDX_W = 8;
-
-  typedef logic [BYTE_IDX_W-1:0] byte_idx_t;
 
   // CRC-16/CCITT-FALSE: no reflection, no final XOR.
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
@@ -77,6 +74,13 @@ package hk_pkg;
     return BYTE_WORDS + frame_len(num_hk, num_pulse) + 2;
   endfunction
 
+  // Byte index bits: just enough for the frame, so that every bit of the
+  // framer state toggles in operation and no replica bit is a constant.
+  function automatic int unsigned byte_idx_width(input int unsigned num_hk,
+                                                 input int unsigned num_pulse);
+    return $clog2(frame_bytes(num_hk, num_pulse));
+  endfunction
+
   // Character steps on the line, LSB first after the start bit.
   localparam int unsigned BIT_START = 0;
   localparam int unsigned BIT_DATA_FIRST = 1;
@@ -94,17 +98,18 @@ package hk_pkg;
   // Parity bit position; meaningful only with parity.
   localparam int unsigned BIT_PARITY = BIT_DATA_LAST + 1;
 
+  // Bits the shift register holds: start, data and parity. The stop bits
+  // are the ones shifted in behind them.
+  function automatic int unsigned shift_bits(input int unsigned parity);
+    return 1 + BYTE_W + ((parity != PARITY_NONE) ? 1 : 0);
+  endfunction
+
   // Framer mode, two bits apart so that one upset of a single copy lands on
   // an illegal code, which the framer leaves for FR_IDLE.
   typedef enum logic [1:0] {
     FR_IDLE = 2'b00,
     FR_SEND = 2'b11
   } fr_mode_e;
-
-  typedef struct packed {
-    fr_mode_e  mode;
-    byte_idx_t byte_idx;
-  } fr_state_t;
 
   // Bit clock state: the divisor latched at the frame start, the cycles left
   // in the current bit after this one, and the fraction accumulator.
