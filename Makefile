@@ -122,6 +122,9 @@ hk_uart_default_PARAMS :=
 hk_uart_small_PARAMS := NUM_HK=3 NUM_PULSE=2 CNT_W=4 PERIOD_W=12 PARITY=2 STOP_BITS=2 TMR_CTRL=0
 hk_uart_TMR := yes
 COVERAGE_BLOCKS += hk_uart
+# SymbiYosys proof files; their file paths are relative to the repository root.
+hk_uart_FORMAL := $(addprefix tests/hk_uart/formal/,hk_block.sby hk_tmr.sby)
+FORMAL_BLOCKS += hk_uart
 hk_uart_TB_HDL := $(wildcard tests/hk_uart/hdl/*.sv)
 
 # Files a block's lint reads: design, checkers and bench-side HDL.
