@@ -1,8 +1,9 @@
-# hk_uart's line and pulse properties (see the specification, "Formal
-# proofs"): the line idle high outside a frame, and no pulse lost or counted
-# twice, at the defaults and at a reduced size with a 2-bit pulse counter,
-# so that saturation lies inside the proof, each with and without TMR and
-# with parity and two stop bits in one of them. Run from the repository root.
+# hk_uart's line and pulse properties: the line idle high outside a frame,
+# and no pulse lost or counted twice, at the defaults with TMR and at a
+# reduced size (one housekeeping word, two pulse inputs, a 2-bit pulse
+# counter so that saturation lies within the base case, a 4-bit period) with
+# TMR, even parity and two stop bits, and without TMR with odd parity. Run
+# from the repository root.
 
 [tasks]
 full_tmr1 full

@@ -1,7 +1,8 @@
 // Formal harness of hk_uart's line and pulse counting: the line idle high
-// outside a frame, and every pulse counted exactly once, in the counter or
-// in one sample, until a pulse meets a saturated counter. Inputs are free
-// but for a reset in the first cycle. Formal only: own registers start known.
+// outside a frame; every pulse counted once, in the counter or one sample,
+// until a pulse meets a saturated counter. Free inputs but for a reset in the
+// first cycle; run at the defaults and at a reduced size with a 2-bit counter
+// (hk_block.sby). Formal only: own registers start known.
 module hk_formal_block
   import hk_pkg::*;
 #(

@@ -1,8 +1,8 @@
 // Formal harness of hk_uart's TMR: two instances with the same inputs, one
-// of which has one replica bit of one TMR register inverted in any cycle
-// (inserted by the proof script on the input upset_sel); uart_tx and busy
-// equal in every cycle, tmr_err high exactly in the cycle after an upset.
-// Formal only: its own registers start from known values.
+// with one replica bit of one TMR register inverted in any cycle (inverters
+// inserted by the script on upset_sel); uart_tx and busy equal in every cycle,
+// tmr_err high exactly in the cycle after an upset. Reduced size (hk_tmr.sby):
+// one word, one pulse input, a 2-bit counter, a 4-bit period. Formal only.
 module hk_formal_tmr
   import hk_pkg::*;
 #(
