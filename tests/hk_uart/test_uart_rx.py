@@ -130,3 +130,21 @@ def test_random_traffic():
         levels = line_levels(values, line_format, lengths, gap=rng.randrange(3))
         receiver = receive(levels, line_format, 33.5)
         assert receiver.values() == values and receiver.all_errors() == []
+
+
+def test_replay_equals_sampling():
+    """A line given by its changes decodes and measures as the same line sampled in every
+    cycle."""
+    rng = random.Random(11)
+    line_format = LineFormat("even", 2)
+    values = [rng.getrandbits(8) for _ in range(30)]
+    levels = line_levels(values, line_format, accumulator_lengths(16 * 37 + 5), gap=2)
+    levels[400] = 1 - levels[400]
+    sampled = receive(levels, line_format, 37 + 5 / 16)
+    changes = [(cycle, level) for cycle, level in enumerate(levels)
+               if cycle == 0 or level != levels[cycle - 1]]
+    replayed = UartReceiver(line_format, 37 + 5 / 16)
+    replayed.replay(changes, len(levels))
+    assert replayed.values() == sampled.values()
+    assert replayed.all_errors() == sampled.all_errors() != []
+    assert replayed.bit_lengths() == sampled.bit_lengths()

@@ -94,6 +94,21 @@ class UartReceiver:
             if len(self.samples) == len(self.sample_points):
                 self.finish()
 
+    def replay(self, changes, end):
+        """Feeds a line given by its changes: (cycle, level) pairs in cycle order, the level
+        holding from that cycle to the next pair's (the last to cycle end, exclusive). Samples
+        only the cycles that matter (each change and each sampling point), which is the same as
+        sampling every cycle."""
+        for number, (cycle, level) in enumerate(changes):
+            stop = changes[number + 1][0] if number + 1 < len(changes) else end
+            assert cycle < stop, "changes out of order"
+            self.sample(cycle, level)
+            while self.current is not None:
+                point = self.sample_points[len(self.samples)]
+                if point >= stop:
+                    break
+                self.sample(max(point, cycle + 1), level)
+
     def begin(self, cycle):
         # A start edge right after the last stop bit is also the end boundary of that character.
         if self.characters:
