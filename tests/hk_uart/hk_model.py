@@ -25,8 +25,6 @@ MIN_BAUD_DIV = 32
 BIT_LEFT_W = 16
 FRAC_MASK = 0xF
 BIT_IDX_W = 4
-# The framer state's byte index, as the specification's framer-state table gives it.
-BYTE_IDX_W = 8
 MODE_W = 2
 FR_IDLE = 0b00
 FR_SEND = 0b11
@@ -102,6 +100,16 @@ class Params:
         return 1 + 8 + (self.parity != 0) + self.stop_bits
 
     @property
+    def shift_w(self):
+        """The transmitter's shift register: start, data and parity bits."""
+        return 1 + 8 + (self.parity != 0)
+
+    @property
+    def byte_idx_w(self):
+        """clog2(NUM_BYTES): just enough for LAST_BYTE."""
+        return (self.num_bytes - 1).bit_length()
+
+    @property
     def frame_bits(self):
         return self.num_bytes * self.char_bits
 
@@ -119,13 +127,14 @@ class Params:
 
     def reg_width(self, reg):
         """Bits per replica of a TMR register (the specification's TMR table)."""
-        return {REG_PERIOD: self.period_w, REG_STATE: MODE_W + BYTE_IDX_W, REG_FCNT: 16,
+        return {REG_PERIOD: self.period_w, REG_STATE: MODE_W + self.byte_idx_w, REG_FCNT: 16,
                 REG_BAUD: DIV_W + BIT_LEFT_W + DIV_FRAC_W,
-                REG_TX: self.char_bits + BIT_IDX_W}[reg]
+                REG_TX: self.shift_w + BIT_IDX_W}[reg]
 
     def character(self, value):
-        """The transmitter's load value of one byte: {stop bits, parity, data, 0}."""
-        bits = self.line_format.levels(value)
+        """The transmitter's load value of one byte: {parity, data, 0}; the ones shifted in
+        behind them are the stop bits."""
+        bits = self.line_format.levels(value)[:self.shift_w]
         return sum(bit << index for index, bit in enumerate(bits))
 
     def frame_cycles(self, div):
@@ -186,7 +195,7 @@ class HkUartModel:
         self.div = 0
         self.bit_left = 0
         self.frac_acc = 0
-        self.shift = (1 << prm.char_bits) - 1
+        self.shift = (1 << prm.shift_w) - 1
         self.bit_idx = 0
         self.snapshot = [0] * prm.num_hk
         self.count = [0] * prm.num_pulse
@@ -235,7 +244,7 @@ class HkUartModel:
         if reg == REG_PERIOD:
             return self.period_cnt
         if reg == REG_STATE:
-            return (self.mode << BYTE_IDX_W) | self.byte_idx
+            return (self.mode << self.prm.byte_idx_w) | self.byte_idx
         if reg == REG_FCNT:
             return self.fcnt
         if reg == REG_BAUD:
@@ -250,8 +259,8 @@ class HkUartModel:
         if reg == REG_PERIOD:
             self.period_cnt = value & prm.period_mask
         elif reg == REG_STATE:
-            self.mode = (value >> BYTE_IDX_W) & 3
-            self.byte_idx = value & ((1 << BYTE_IDX_W) - 1)
+            self.mode = (value >> prm.byte_idx_w) & 3
+            self.byte_idx = value & ((1 << prm.byte_idx_w) - 1)
         elif reg == REG_FCNT:
             self.fcnt = value & FCNT_MASK
         elif reg == REG_BAUD:
@@ -259,7 +268,7 @@ class HkUartModel:
             self.bit_left = (value >> DIV_FRAC_W) & ((1 << BIT_LEFT_W) - 1)
             self.frac_acc = value & FRAC_MASK
         elif reg == REG_TX:
-            self.shift = (value >> BIT_IDX_W) & ((1 << prm.char_bits) - 1)
+            self.shift = (value >> BIT_IDX_W) & ((1 << prm.shift_w) - 1)
             self.bit_idx = value & ((1 << BIT_IDX_W) - 1)
         else:
             raise KeyError(reg)
@@ -369,8 +378,8 @@ class HkUartModel:
             crc_next = binascii.crc_hqx(bytes([load_value]), self.crc)
 
         # Transmitter.
-        all_ones = (1 << prm.char_bits) - 1
-        top_one = 1 << (prm.char_bits - 1)
+        all_ones = (1 << prm.shift_w) - 1
+        top_one = 1 << (prm.shift_w - 1)
         if ev.load:
             shift_next, bit_idx_next = prm.character(load_value), 0
         elif not busy:

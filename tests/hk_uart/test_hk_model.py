@@ -179,8 +179,15 @@ def test_divisor_table(baud):
     assert max(lengths) - min(lengths) <= 1 and min(lengths) == div // 16
 
 
-def test_frame_cycles_at_115200():
-    assert Params().frame_cycles(6944) == 177_940
+def test_derived_figures():
+    """The specification's table of derived figures at the defaults, and the frame time at
+    115,200 baud."""
+    prm = Params()
+    assert (prm.num_words, prm.frame_len, prm.num_bytes, prm.last_byte) == (17, 34, 41, 40)
+    assert (prm.char_bits, prm.frame_bits, prm.byte_idx_w, prm.shift_w) == (10, 410, 6, 9)
+    assert (prm.reg_width(REG_STATE), prm.reg_width(REG_TX), prm.reg_width(REG_BAUD)) == \
+        (8, 13, 40)
+    assert prm.frame_cycles(6944) == 177_940
 
 
 def test_back_to_back_and_overrun_at_end():
@@ -353,7 +360,8 @@ def test_double_replica_upset_and_illegal_state():
     assert run.model.mode == 0 and run.model.fcnt == 0
     # An illegal byte index in FR_SEND acts the same.
     run.step(trigger=1)
-    run.model.upset({(REG_STATE, 0): 0xFF, (REG_STATE, 1): 0xFF, (REG_STATE, 2): 0xFF})
+    ones = (1 << prm.byte_idx_w) - 1
+    run.model.upset({(REG_STATE, 0): ones, (REG_STATE, 1): ones, (REG_STATE, 2): ones})
     assert run.model.mode == FR_SEND and run.model.busy == 0
     run.step(trigger=1)
     assert run.events[-1].start
