@@ -172,7 +172,10 @@ class Scoreboard:
         if not self.enabled:
             return
         bit_cycles = frame.div / 16
-        receiver = UartReceiver(prm.line_format, bit_cycles)
+        # Each edge may be up to one cycle early against its ideal place (specification, "Bit
+        # timing"), and so may the character's start edge that the receiver counts from.
+        receiver = UartReceiver(prm.line_format, bit_cycles,
+                                tolerance_cycles=max(1.0, bit_cycles / 4))
         # The line is idle in the start cycle (the model comparison shows it), then the frame.
         receiver.replay([(frame.start, 1)] + frame.line + [(frame.end, 1)], frame.end + 1)
         where = f"frame started in cycle {frame.start}"
@@ -190,6 +193,12 @@ class Scoreboard:
         if words != frame.words:
             raise Mismatch(f"{where}: words {[hex(w) for w in words]}, driven "
                            f"{[hex(w) for w in frame.words]}")
+        first = frame.start + 1
+        for cycle, _ in frame.line[1:]:
+            bit = round((cycle - first) * 16 / frame.div)
+            if first + bit * frame.div // 16 != cycle:
+                raise Mismatch(f"{where}: a line edge in cycle {cycle}, not at T0 + "
+                               f"floor(n * {frame.div} / 16) for any n")
         busy_cycles = frame.end - frame.start - 1
         if busy_cycles != prm.frame_bits * frame.div // 16:
             raise Mismatch(f"{where}: busy for {busy_cycles} cycles, "
@@ -220,12 +229,13 @@ class Bench:
         self.triggers = set()           # cycles with trigger high
         self.upsets = {}                # cycle -> {(register, replica): mask}
         self.data_upsets = {}           # cycle -> [(name, index, bit)]
+        self.forced = []                # (path, value) written with the next cycle's upsets
         self.shadow = None
         self.compared = 0
         self.skipped = 0
         self.scoreboard = Scoreboard(self.prm)
         self.monitor = None
-        self.prev_hk = None
+        self.driven = {}                # the value last written to each input
         self.in_handles = {name: getattr(dut, name) for name in (
             "rst_n", "hk_in", "pulse_in", "trigger", "period", "baud_div")}
         self.out_handles = {name: getattr(dut, name) for name in OUTPUTS}
@@ -241,15 +251,17 @@ class Bench:
         self.in_handles["rst_n"].value = 0
         self.rst_n = 0
         self.drive_quiet()
+        self.driven["rst_n"] = 0
         await start_clock(self.dut)
         self.monitor = EdgeMonitor(self.dut)
         await self.reset(reset_cycles)
 
     def drive_quiet(self):
-        for name in ("pulse_in", "trigger", "period"):
+        for name in ("pulse_in", "trigger", "period", "hk_in"):
             self.in_handles[name].value = 0
-        self.in_handles["hk_in"].value = 0
         self.in_handles["baud_div"].value = self.baud_div
+        self.driven = {"pulse_in": 0, "trigger": 0, "period": 0, "baud_div": self.baud_div,
+                       "hk_in": (0,) * self.prm.num_hk}
 
     async def reset(self, cycles):
         """rst_n low for cycles cycles from the next rising edge, then released."""
@@ -289,6 +301,19 @@ class Bench:
     def data_upset_at(self, cycle, name, index, bit):
         self.data_upsets.setdefault(cycle, []).append((name, index, bit))
 
+    async def set_frame_counter(self, value):
+        """Writes the frame counter in every replica between frames (a forced state, not an
+        upset), in the model, the scoreboard and the framer checker's last-cycle copy."""
+        assert not self.model.busy
+        flip = self.model.fcnt ^ value
+        for replica in range(self.prm.num_rep):
+            for bit in range(16):
+                if flip >> bit & 1:
+                    self.upset_next("fcnt", replica, bit)
+        self.forced.append(("u_framer.u_hk_framer_chk.fcnt_prev_q", value))
+        await self.step()
+        self.scoreboard.completed = value
+
     def start_shadow(self):
         """From now on, also run a copy of the model that sees no upset, and require uart_tx and
         busy to equal that copy's: what a single-replica upset may not change."""
@@ -307,51 +332,45 @@ class Bench:
                       period=self.period, baud_div=self.baud_div)
 
     def drive(self, inputs):
-        handles = self.in_handles
-        handles["rst_n"].value = inputs.rst_n
-        if inputs.hk_in != self.prev_hk:
-            handles["hk_in"].value = sum(word << (16 * index)
-                                         for index, word in enumerate(inputs.hk_in))
-            self.prev_hk = inputs.hk_in
-        handles["pulse_in"].value = inputs.pulse_in
-        handles["trigger"].value = inputs.trigger
-        handles["period"].value = inputs.period
-        handles["baud_div"].value = inputs.baud_div
+        """Writes the inputs that changed since the last cycle (a write costs as much as a
+        simulated cycle)."""
+        values = {"rst_n": inputs.rst_n, "hk_in": inputs.hk_in, "pulse_in": inputs.pulse_in,
+                  "trigger": inputs.trigger, "period": inputs.period,
+                  "baud_div": inputs.baud_div}
+        for name, value in values.items():
+            if self.driven.get(name) != value:
+                self.driven[name] = value
+                if name == "hk_in":
+                    value = sum(word << (16 * index) for index, word in enumerate(value))
+                self.in_handles[name].value = value
 
     async def step(self):
+        """One cycle. Inputs of a cycle only meet clock edges, and no output depends on them
+        combinationally, so they may be written at the cycle's falling edge, after its outputs
+        were sampled; a cycle that changes rst_n (asynchronous) or carries an upset writes them
+        just after its rising edge instead."""
         dut = self.dut
-        await RisingEdge(dut.clk)
         self.cycle += 1
         inputs = self.next_inputs()
-        self.drive(inputs)
         upsets = self.upsets.pop(self.cycle, {})
         data_upsets = self.data_upsets.pop(self.cycle, [])
-        landed = []
+        forced, self.forced = self.forced, []
         if not self.rst_n:
             upsets, data_upsets = {}, []    # reset holds every register: an upset is dropped
-        if upsets or data_upsets:
-            await ReadWrite()
-            flips = {}
-            for (reg, replica), mask in upsets.items():
-                width = self.prm.reg_width(reg)
-                flips[reg] = flips.get(reg, 0) ^ (mask << (replica * width))
-            for reg, mask in flips.items():
-                handle = self.tmr_handle(reg)
-                value = int(handle.value) ^ mask
-                handle.value = value
-                landed.append((handle, value))
-            self.model.upset(upsets)
-            for name, index, bit in data_upsets:
-                handle = self.data_handle(name)
-                width = 16 if name != "count" and name != "sample" else self.prm.cnt_w
-                value = int(handle.value) ^ (1 << (index * width + bit))
-                handle.value = value
-                landed.append((handle, value))
-                self.model.flip_data(name, index, bit)
+        landed = []
+        early = bool(upsets or data_upsets or forced) or inputs.rst_n != self.driven.get("rst_n")
+        if early:
+            await RisingEdge(dut.clk)
+            self.drive(inputs)
+            if upsets or data_upsets or forced:
+                await ReadWrite()
+                landed = self.deposit(upsets, data_upsets, forced)
         await FallingEdge(dut.clk)
         for handle, value in landed:
             assert int(handle.value) == value, f"upset of {handle._path} did not land"
         got = {name: int(handle.value) for name, handle in self.out_handles.items()}
+        if not early:
+            self.drive(inputs)
         expected = self.model.cycle(inputs, reset_after_sample=self.reset_pending).as_dict()
         self.compare(got, expected, inputs)
         if self.shadow is not None:
@@ -368,9 +387,37 @@ class Bench:
             self.reset_pending = False
             await Timer(CLOCK_PERIOD_NS // 4, "ns")
             self.in_handles["rst_n"].value = 0
+            self.driven["rst_n"] = 0
             self.rst_n = 0
             self.scoreboard.reset()
         return got
+
+    def deposit(self, upsets, data_upsets, forced):
+        """Writes this cycle's upsets and forced values; returns (handle, value) of each."""
+        landed = []
+        for path, value in forced:
+            try:
+                handle_at(self.dut, path).value = value
+            except AttributeError:
+                pass                    # a build without the checkers
+        flips = {}
+        for (reg, replica), mask in upsets.items():
+            width = self.prm.reg_width(reg)
+            flips[reg] = flips.get(reg, 0) ^ (mask << (replica * width))
+        for reg, mask in flips.items():
+            handle = self.tmr_handle(reg)
+            value = int(handle.value) ^ mask
+            handle.value = value
+            landed.append((handle, value))
+        self.model.upset(upsets)
+        for name, index, bit in data_upsets:
+            handle = self.data_handle(name)
+            width = self.prm.cnt_w if name in ("count", "sample") else 16
+            value = int(handle.value) ^ (1 << (index * width + bit))
+            handle.value = value
+            landed.append((handle, value))
+            self.model.flip_data(name, index, bit)
+        return landed
 
     def score(self, inputs, got):
         self.scoreboard.observe(self.cycle, inputs, got)
@@ -399,8 +446,8 @@ class Bench:
         many it skipped (0 if the stretch is too short or the inputs are not quiet)."""
         if not self.quiet_inputs() or any(c <= self.cycle + limit for c in self.triggers):
             return 0
-        last = self.in_handles
-        if int(last["trigger"].value) or int(last["pulse_in"].value) or int(last["period"].value):
+        last = self.driven
+        if last.get("trigger") or last.get("pulse_in") or last.get("period"):
             return 0
         cycles = min(self.model.quiet_cycles(), limit)
         if cycles < SKIP_MIN:

@@ -7,7 +7,8 @@ from dataclasses import dataclass, field
 
 DATA_BITS = 8
 PARITIES = ("none", "even", "odd")
-# A transition further than this fraction of a bit from a nominal bit boundary is a glitch.
+# A transition further than this fraction of a bit from a nominal bit boundary is a glitch,
+# unless the receiver is given a tolerance in cycles.
 BOUNDARY_TOLERANCE = 0.25
 
 
@@ -64,9 +65,13 @@ class UartReceiver:
     """Decodes a line sampled once per cycle. bit_cycles: the nominal bit length in cycles
     (clock frequency / baud rate), which places the sampling points; it may be fractional."""
 
-    def __init__(self, line_format, bit_cycles):
+    def __init__(self, line_format, bit_cycles, tolerance_cycles=None):
         self.format = line_format
         self.bit_cycles = float(bit_cycles)
+        # How far from its nominal place, counted from the character's start edge, a
+        # transition may be.
+        self.tolerance = (BOUNDARY_TOLERANCE * self.bit_cycles if tolerance_cycles is None
+                          else tolerance_cycles)
         self.characters = []
         self.errors = []                # errors outside any character (unknown levels)
         self.level = None
@@ -114,8 +119,7 @@ class UartReceiver:
         if self.characters:
             last = self.characters[-1]
             span = self.format.bits_per_char
-            position = (cycle - last.start) / self.bit_cycles
-            if abs(position - span) <= BOUNDARY_TOLERANCE:
+            if abs(cycle - last.start - span * self.bit_cycles) <= self.tolerance:
                 last.boundaries.append((span, cycle))
         self.current = Character(value=None, start=cycle, boundaries=[(0, cycle)])
         self.sample_points = [cycle + int((index + 0.5) * self.bit_cycles)
@@ -125,7 +129,7 @@ class UartReceiver:
     def transition(self, cycle):
         position = (cycle - self.current.start) / self.bit_cycles
         index = round(position)
-        if abs(position - index) > BOUNDARY_TOLERANCE:
+        if abs(cycle - self.current.start - index * self.bit_cycles) > self.tolerance:
             self.current.errors.append(
                 f"cycle {cycle}: transition {position:.3f} bits after the start edge, off a bit "
                 "boundary")
