@@ -73,6 +73,7 @@ class EdgeMonitor:
         while True:
             await handle.value_change
             self.changes[name] += 1
+            self.last_change = (name, get_sim_time("ns"), str(handle.value))
 
     def snapshot(self):
         return dict(self.changes)
@@ -236,6 +237,7 @@ class Bench:
         self.scoreboard = Scoreboard(self.prm)
         self.monitor = None
         self.driven = {}                # the value last written to each input
+        self.last_got = {}              # the outputs of the last cycle stepped
         self.in_handles = {name: getattr(dut, name) for name in (
             "rst_n", "hk_in", "pulse_in", "trigger", "period", "baud_div")}
         self.out_handles = {name: getattr(dut, name) for name in OUTPUTS}
@@ -381,7 +383,7 @@ class Bench:
                 raise Mismatch(f"cycle {self.cycle}: an upset changed an output: "
                                + "; ".join(wrong))
         self.score(inputs, got)
-        self.last_inputs = inputs
+        self.last_got = got
         if self.reset_pending:
             # Asynchronous assertion between the sample point and the next edge.
             self.reset_pending = False
@@ -444,7 +446,8 @@ class Bench:
     async def skip_quiet(self, limit):
         """Skips up to limit cycles of a quiet stretch (see the module's docstring); returns how
         many it skipped (0 if the stretch is too short or the inputs are not quiet)."""
-        if not self.quiet_inputs() or any(c <= self.cycle + limit for c in self.triggers):
+        if not self.quiet_inputs() or any(self.cycle < c <= self.cycle + limit
+                                          for c in self.triggers):
             return 0
         last = self.driven
         if last.get("trigger") or last.get("pulse_in") or last.get("period"):
@@ -463,9 +466,18 @@ class Bench:
         self.cycle += cycles
         self.skipped += cycles
         got = {name: int(handle.value) for name, handle in self.out_handles.items()}
-        if got != before or self.monitor.snapshot() != changes:
+        # An output may change once, at the stretch's first edge, from the last cycle stepped.
+        allowed = {name: changes[name] + int(before[name] != self.last_got.get(name))
+                   for name in OUTPUTS}
+        self.last_got = got
+        # The scoreboard sees the stretch's first cycle, which holds every change; the others
+        # repeat it with nothing to tally.
+        self.scoreboard.observe(self.cycle - cycles + 1, self.next_inputs(), got)
+        if got != before or self.monitor.snapshot() != allowed:
             raise Mismatch(f"cycles {self.cycle - cycles + 1} to {self.cycle}: outputs changed "
-                           f"in a stretch the model holds constant ({before}, now {got})")
+                           f"in a stretch the model holds constant ({before}, now {got}; "
+                           f"changes {changes} -> {self.monitor.snapshot()}, last "
+                           f"{self.monitor.last_change}, now {get_sim_time('ns')})")
         return cycles
 
     async def run_fast(self, cycles):

@@ -21,7 +21,12 @@ def run(parameters, tag, module, seed, testcase=None, checkers=True):
 
 
 DIRECTED = "hk_uart.tb_hk_directed"
+BAUD = "hk_uart.tb_hk_baud"
 
 
 def test_default_directed():
     run(DEFAULT, "hk_default", [DIRECTED], 301)
+
+
+def test_default_baud_rates():
+    run(DEFAULT, "hk_default", [BAUD], 302)

@@ -1,0 +1,46 @@
+"""hk_uart bit timing at 50 MHz: one frame at each of 9,600, 57,600, 115,200 and 230,400 baud
+with the specification's divisors, decoded by the receiver model; the rate it measures over the
+frame within 0.5 % of nominal, and every bit between two transitions I or I + 1 cycles long, a
+jitter of at most one cycle. The bench compares every output in every cycle (skipping the quiet
+middle of each bit, where an edge monitor shows that nothing changed)."""
+
+import cocotb
+
+from hk_uart.hk_bench import CLOCK_HZ, Bench
+
+SEED = 31
+RATE_TOLERANCE = 0.005
+JITTER_CYCLES = 1
+BAUD_RATES = (9_600, 57_600, 115_200, 230_400)
+
+
+def divisor(baud):
+    return round(16 * CLOCK_HZ / baud)
+
+
+@cocotb.test()
+async def baud_rates(dut):
+    bench = Bench(dut, SEED)
+    await bench.start()
+    prm = bench.prm
+    # Alternating bits in the housekeeping words put a transition at every bit boundary.
+    bench.hk = [0x5555] * prm.num_hk
+    for baud in BAUD_RATES:
+        div = divisor(baud)
+        bench.baud_div = div
+        frame, _, words, receiver = await bench.frame()
+        assert frame.div == div and words[:prm.num_hk] == bench.hk
+        nominal = CLOCK_HZ / baud
+        measured = receiver.measured_bit_cycles()
+        error = measured / nominal - 1
+        lengths = receiver.bit_lengths()
+        jitter = max(lengths) - min(lengths)
+        dut._log.info("%d baud: divisor %d, %.4f cycles a bit measured over %d characters "
+                      "(nominal %.4f): %+.4f %% against %d baud; %d bits measured, %d to %d "
+                      "cycles, jitter %d", baud, div, measured, len(receiver.characters),
+                      nominal, 100 * error, baud, len(lengths), min(lengths), max(lengths),
+                      jitter)
+        assert abs(error) < RATE_TOLERANCE, f"{baud} baud: {100 * error:+.4f} %"
+        assert jitter <= JITTER_CYCLES, f"{baud} baud: bit lengths {min(lengths)}..{max(lengths)}"
+        assert len(lengths) > prm.frame_bits // 3
+    dut._log.info("baud rates: %d cycles compared, %d skipped", bench.compared, bench.skipped)
