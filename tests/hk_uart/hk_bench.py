@@ -107,7 +107,8 @@ class Scoreboard:
     def __init__(self, prm):
         self.prm = prm
         self.enabled = True
-        self.frames = []                # decoded (Frame, counter, words, receiver)
+        self.frames = []                # checked (Frame, counter, words, receiver)
+        self.received = []              # every frame ended: (Frame, receiver)
         self.bit_lengths = []
         self.reset()
 
@@ -170,8 +171,6 @@ class Scoreboard:
     def finish(self, frame):
         prm = self.prm
         self.completed += 1
-        if not self.enabled:
-            return
         bit_cycles = frame.div / 16
         # Each edge may be up to one cycle early against its ideal place (specification, "Bit
         # timing"), and so may the character's start edge that the receiver counts from.
@@ -179,6 +178,12 @@ class Scoreboard:
                                 tolerance_cycles=max(1.0, bit_cycles / 4))
         # The line is idle in the start cycle (the model comparison shows it), then the frame.
         receiver.replay([(frame.start, 1)] + frame.line + [(frame.end, 1)], frame.end + 1)
+        self.received.append((frame, receiver))
+        if self.enabled:
+            self.check(frame, receiver)
+
+    def check(self, frame, receiver):
+        prm = self.prm
         where = f"frame started in cycle {frame.start}"
         errors = receiver.all_errors()
         if errors:
@@ -226,6 +231,7 @@ class Bench:
         self.period = 0
         self.baud_div = MIN_BAUD_DIV
         self.pulse_source = None        # iterator of pulse masks, one per cycle
+        self.random_in_reset = False    # random inputs while rst_n is low
         self.trigger_source = None      # function of the cycle: trigger level
         self.triggers = set()           # cycles with trigger high
         self.upsets = {}                # cycle -> {(register, replica): mask}
@@ -326,6 +332,15 @@ class Bench:
         cycle = self.cycle
         if not self.rst_n:
             pulses, trigger = 0, 0
+            if self.random_in_reset:
+                # Reset holds everything whatever the inputs do.
+                pulses = self.rng.getrandbits(self.prm.num_pulse)
+                trigger = self.rng.getrandbits(1)
+                return Inputs(rst_n=0, hk_in=tuple(self.rng.getrandbits(16)
+                                                   for _ in range(self.prm.num_hk)),
+                              pulse_in=pulses, trigger=trigger,
+                              period=self.rng.getrandbits(self.prm.period_w),
+                              baud_div=self.rng.getrandbits(20))
         else:
             pulses = next(self.pulse_source) if self.pulse_source is not None else 0
             trigger = int(cycle in self.triggers or (

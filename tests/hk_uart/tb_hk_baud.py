@@ -32,11 +32,12 @@ async def baud_rates(dut):
         assert frame.div == div and words[:prm.num_hk] == bench.hk
         nominal = CLOCK_HZ / baud
         measured = receiver.measured_bit_cycles()
-        error = measured / nominal - 1
+        # The rate's error: a bit shorter than nominal is a rate above it.
+        error = nominal / measured - 1
         lengths = receiver.bit_lengths()
         jitter = max(lengths) - min(lengths)
         dut._log.info("%d baud: divisor %d, %.4f cycles a bit measured over %d characters "
-                      "(nominal %.4f): %+.4f %% against %d baud; %d bits measured, %d to %d "
+                      "(nominal %.4f): rate %+.4f %% against %d baud; %d bits measured, %d to %d "
                       "cycles, jitter %d", baud, div, measured, len(receiver.characters),
                       nominal, 100 * error, baud, len(lengths), min(lengths), max(lengths),
                       jitter)

@@ -22,11 +22,21 @@ def run(parameters, tag, module, seed, testcase=None, checkers=True):
 
 DIRECTED = "hk_uart.tb_hk_directed"
 BAUD = "hk_uart.tb_hk_baud"
+RANDOM = "hk_uart.tb_hk_random"
+RESET = "hk_uart.tb_hk_reset"
 
 
 def test_default_directed():
-    run(DEFAULT, "hk_default", [DIRECTED], 301)
+    run(DEFAULT, "hk_directed", [DIRECTED], 301)
+
+
+def test_default_random():
+    run(DEFAULT, "hk_random", [RANDOM], 303)
 
 
 def test_default_baud_rates():
     run(DEFAULT, "hk_default", [BAUD], 302)
+
+
+def test_default_reset():
+    run(DEFAULT, "hk_reset", [RESET], 304)

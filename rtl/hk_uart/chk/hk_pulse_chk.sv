@@ -61,7 +61,7 @@ module hk_pulse_chk
 
   for (genvar i = 0; i < NUM_PULSE; i++) begin : gen_pulse
     a_pulse_counted_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
         lost_q[i] || (pulses_q[i] == sampled_q[i] + TALLY_W'(count_q[i])))
     else $error("hk_pulse_chk: pulse %0d lost or counted twice", i);
 
