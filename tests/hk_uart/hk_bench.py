@@ -429,7 +429,7 @@ class Bench:
         self.model.upset(upsets)
         for name, index, bit in data_upsets:
             handle = self.data_handle(name)
-            width = self.prm.cnt_w if name in ("count", "sample") else 16
+            width = {"count": self.prm.cnt_w, "sample": self.prm.cnt_w, "tmr_err": 1}.get(name, 16)
             value = int(handle.value) ^ (1 << (index * width + bit))
             handle.value = value
             landed.append((handle, value))

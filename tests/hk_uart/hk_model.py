@@ -48,9 +48,11 @@ DATA_SAMPLE = "sample"
 DATA_OVR_COUNT = "ovr_count"
 DATA_OVR_SAMPLE = "ovr_sample"
 DATA_CRC = "crc"
+DATA_TMR_ERR = "tmr_err"
 DATA_PATHS = {DATA_SNAPSHOT: "u_snapshot.snap_q", DATA_COUNT: "u_pulse_cnt.count_q",
               DATA_SAMPLE: "u_pulse_cnt.sample_q", DATA_OVR_COUNT: "u_start.ovr_count_q",
-              DATA_OVR_SAMPLE: "u_start.ovr_sample_q", DATA_CRC: "u_crc.crc_q"}
+              DATA_OVR_SAMPLE: "u_start.ovr_sample_q", DATA_CRC: "u_crc.crc_q",
+              DATA_TMR_ERR: "u_framer.tmr_err_q"}
 
 
 def majority(first, second, third):
@@ -311,6 +313,8 @@ class HkUartModel:
             self.ovr_sample ^= 1 << bit
         elif name == DATA_CRC:
             self.crc ^= 1 << bit
+        elif name == DATA_TMR_ERR:
+            self.tmr_err ^= 1
         else:
             raise KeyError(name)
 
