@@ -126,6 +126,9 @@ COVERAGE_BLOCKS += hk_uart
 hk_uart_FORMAL := $(addprefix tests/hk_uart/formal/,hk_block.sby hk_tmr.sby)
 FORMAL_BLOCKS += hk_uart
 hk_uart_TB_HDL := $(wildcard tests/hk_uart/hdl/*.sv)
+# Gate-level tests of the routed netlist (release check).
+hk_uart_GATE_TESTS := tests/gate/test_gate_hk_uart.py
+GATE_BLOCKS += hk_uart
 
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
