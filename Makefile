@@ -137,6 +137,26 @@ safe_seq_TB_HDL := $(wildcard tests/safe_seq/hdl/*.sv)
 safe_seq_GATE_TESTS := tests/gate/test_gate_safe_seq.py
 GATE_BLOCKS += safe_seq
 
+BLOCKS += hk_uart
+hk_uart_RTL := rtl/hk_uart/hk_uart.f
+hk_uart_CHK := rtl/hk_uart/chk/chk.f
+hk_uart_TESTS := tests/hk_uart
+hk_uart_FLOW := flow/hk_uart/config.mk
+hk_uart_CONFIGS := default small
+hk_uart_default_PARAMS :=
+# The second configuration: few words, a narrow counter and period, odd
+# parity with two stop bits, no TMR.
+hk_uart_small_PARAMS := NUM_HK=3 NUM_PULSE=2 CNT_W=4 PERIOD_W=12 PARITY=2 STOP_BITS=2 TMR_CTRL=0
+hk_uart_TMR := yes
+COVERAGE_BLOCKS += hk_uart
+# SymbiYosys proof files; their file paths are relative to the repository root.
+hk_uart_FORMAL := $(addprefix tests/hk_uart/formal/,hk_block.sby hk_tmr.sby)
+FORMAL_BLOCKS += hk_uart
+hk_uart_TB_HDL := $(wildcard tests/hk_uart/hdl/*.sv)
+# Gate-level tests of the routed netlist (release check).
+hk_uart_GATE_TESTS := tests/gate/test_gate_hk_uart.py
+GATE_BLOCKS += hk_uart
+
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
 # A block's design and checker files followed by those of the block its
