@@ -110,6 +110,23 @@ evt_builder_SYSTEM_HDL := tests/evt_builder/hdl/eb_scrub_system.sv
 evt_builder_SYSTEM_WITH := nibble_scrub
 evt_builder_TB_HDL := $(filter-out $(evt_builder_SYSTEM_HDL),$(wildcard tests/evt_builder/hdl/*.sv))
 
+BLOCKS += spec_hist
+
+spec_hist_RTL := rtl/spec_hist/spec_hist.f
+spec_hist_CHK := rtl/spec_hist/chk/chk.f
+spec_hist_TESTS := tests/spec_hist
+spec_hist_FLOW := flow/spec_hist/config.mk
+spec_hist_CONFIGS := default small
+spec_hist_default_PARAMS :=
+# The second configuration: a narrow value, a bin count that is not a power
+# of two, a short bin counter that saturates after 255 events, no TMR.
+spec_hist_small_PARAMS := VALUE_W=10 NUM_BINS=40 BIN_COUNT_W=8 TMR_CTRL=0
+spec_hist_TMR := yes
+# Verilator waivers of the files the block reads from nibble_scrub, each with its reason.
+spec_hist_VLT := flow/spec_hist/lint.vlt
+COVERAGE_BLOCKS += spec_hist
+spec_hist_TB_HDL := $(wildcard tests/spec_hist/hdl/*.sv)
+
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
 # A block's design and checker files followed by those of the block its
@@ -132,10 +149,10 @@ $(foreach block,$(BLOCKS),$(eval lint-$(block): lint-verilator-$(block) lint-sla
 
 lint-verilator-%:
 	$(foreach config,$($*_CONFIGS),\
-	  verilator --lint-only -Wall -f $($*_RTL) -f $($*_CHK) --top-module $* \
+	  verilator --lint-only -Wall $($*_VLT) -f $($*_RTL) -f $($*_CHK) --top-module $* \
 	    $(addprefix -G,$($*_$(config)_PARAMS)) &&) true
 	$(foreach tb,$($*_TB_HDL),\
-	  verilator --lint-only -Wall -f $($*_RTL) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
+	  verilator --lint-only -Wall $($*_VLT) -f $($*_RTL) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
 	$(foreach tb,$($*_SYSTEM_HDL),\
 	  verilator --lint-only -Wall $(call system_files,$*) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
 

@@ -1,0 +1,708 @@
+==========================================
+spec_hist: energy-spectrum histogrammer
+==========================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+spec_hist makes the instrument's energy spectrum. It takes one event per
+cycle, a ``VALUE_W``-bit energy value (for example isqrt's root), maps it to
+one of ``NUM_BINS`` bins and adds one to that bin's counter. Counters live in
+two external SRAM banks, one per integration period: while one bank
+accumulates, the other is streamed out and cleared. Every counter is stored
+with a Hsiao SEC-DED code, corrected on every read and rewritten on every
+increment. A lost, doubled or misplaced count is data corruption: the
+accumulation pipeline therefore takes one event per cycle for any sequence
+of bins, resolving every read-after-write hazard by forwarding, never by a
+stall. Control state is held in triple modular redundancy (TMR) with the
+shared primitives ``ns_tmr_reg`` and ``ns_majority``.
+
+::
+
+   in_valid, in_value      bin_offset, bin_shift        period_end
+   in_ready <-----+                |                          |
+          +-------v----------------v--+  ctrl_map_ready_q  +--v-------------------+
+          | sh_bin_map                |<-------------------| sh_bank_ctrl         |
+          | value -> bin, underflow,  |  ctrl_all_bank_q   | INIT, CLEAR, ACCUM,  |--> acc_bank
+          | overflow; token M         |                    | DRAIN, READOUT; bank |--> swap_pending
+          +------+-----------------+--+                    | select, pending,     |--> tmr_err
+                 | map_all_token_m |                       | late, period (TMR)   |
+          +------v---------------+ |                       +--+-------+------+----+
+          | sh_accum             | |   ctrl_cnt_*             |       |      ^ ro_ctrl_done_x
+          | D, C, W, history H1  | +-------------------+      |       |      |
+          | H2; Hsiao decode,    |                     |      |       |      |
+          | +1 saturating,       | acc_all_result_c  +-v------v---+   | +----+----------------+
+          | encode; hazard unit  |------------------>| sh_period_ |   | | sh_readout          |
+          +--+------------+------+                   | cnt        |   | | header, bins, read- |
+             |            |                          | two banks' |---->| and-clear; FIFO     |--> out_valid
+             |            | acc_all_result_c         | counters   |   | | (TMR pointers)      |<-- out_ready
+             |      +-----v---------+                +------^-----+   | |                     |--> out_data,
+             |      | sh_err_report |--> corr_pulse,       |          | +--+-----------+------+    out_uncorr,
+             |      +---------------+    uncorr_pulse,     +-------------+ ro_cnt_*   |           out_last
+             |                           err_bank, err_bin            |               |
+             | acc_mem_rd_m, acc_mem_wr_w       ctrl_mem_clear_q      |  ro_mem_rd_r, ro_mem_wr_x
+          +--v------------------------------------------v--------------v---------------v--+
+          | sh_mem_port: per-bank pin multiplexer (read port, write port of each bank)     |
+          +------+--------------------------------------------------------------+----------+
+                 | mem0_rd_*, mem0_wr_*                                        | mem1_rd_*, mem1_wr_*
+          +------v------+  bank 0 SRAM, 1R1W, outside the block        +------v------+  bank 1
+          +-------------+                                               +-------------+
+
+One clock, ``clk`` (50 MHz). One reset, ``rst_n``, active low, asserted
+asynchronously; its deassertion must be synchronous to ``clk`` and is
+supplied by the system's reset controller (no synchronizer inside, as in
+nibble_scrub). All inputs must be synchronous to ``clk``.
+
+The Hsiao encoder and decoder are nibble_scrub's ``ns_hsiao_enc`` and
+``ns_hsiao_dec`` with the code functions of ``ns_pkg`` (``check_width`` and
+the H matrix), read through ``spec_hist.f``; nothing is copied.
+
+Cycles
+======
+
+**Cycle t** is one clock period; "at the end of cycle t" is the rising edge
+that closes it, and a register loaded there shows its new value in cycle
+t+1. An input is *sampled in cycle t* at the edge that ends cycle t. **Cycle
+0** is the cycle that ends with the first rising edge at which ``rst_n`` is
+sampled high; during cycle 0 every register still holds its reset value.
+
+An event is **accepted in cycle t** when ``in_valid`` and ``in_ready`` are
+both high in cycle t.
+
+Parameters
+==========
+
+================  ===========  ==================================================
+name              default      rule
+================  ===========  ==================================================
+``VALUE_W``       16           2 to 32: width of ``in_value`` and
+                               ``bin_offset``
+``NUM_BINS``      1024         8 to 65536; need not be a power of two
+``BIN_COUNT_W``   24           8 to 32: bits of one bin counter (the Hsiao
+                               code needs 8 or more; a bin word has 32)
+``TMR_CTRL``      1            1: triplicated control state with voters;
+                               0: one copy
+================  ===========  ==================================================
+
+Derived widths:
+
+==============  ==========================================  =========  ==========
+name            value                                       default    reduced
+==============  ==========================================  =========  ==========
+``SHIFT_W``     ceil(log2(``VALUE_W``))                      4          4
+``BIN_W``       ceil(log2(``NUM_BINS``))                     10         6
+``CHECK_W``     SEC-DED minimum for ``BIN_COUNT_W``          6          5
+                (``ns_pkg::check_width``)
+``CODE_W``      ``BIN_COUNT_W + CHECK_W``                    30         13
+``IDX_W``       ceil(log2(``HDR_WORDS + NUM_BINS + 1``))    11         6
+==============  ==========================================  =========  ==========
+
+An illegal parameter set stops elaboration with a message. The tests use two
+sets: the defaults, and the reduced set ``VALUE_W`` = 10, ``NUM_BINS`` = 40,
+``BIN_COUNT_W`` = 8, ``TMR_CTRL`` = 0 (a bin count that saturates after 255
+events, a bin count that is not a power of two, no TMR).
+
+Constants of ``sh_pkg``:
+
+===================  ======  ====================================================
+name                 value   meaning
+===================  ======  ====================================================
+``WORD_W``           32      readout word
+``HDR_WORDS``        8       header words before the bins
+``HDR_MARK``         0xA5    bits [31:24] of header word 0
+``PERIOD_W``         16      period number, wraps
+``HDR_COUNT_W``      32      live, events, underflow, overflow, saturated
+``ERR_COUNT_W``      16      each error count
+``ACC_DEPTH``        4       acceptance to write pins, in cycles
+``FWD_DEPTH``        3       writes the hazard unit forwards from
+``DRAIN_CYCLES``     4       cycles in DRAIN (= ``ACC_DEPTH``)
+``RO_FIFO_DEPTH``    4       readout output FIFO entries
+``RO_LATENCY``       3       first READOUT cycle to the first ``out_valid``
+===================  ======  ====================================================
+
+Ports
+=====
+
+=====================  =====  =================  ===============  ==============================================
+port                   dir    width              reset value      meaning
+=====================  =====  =================  ===============  ==============================================
+``clk``                in     1                                   the one clock
+``rst_n``              in     1                                   asynchronous assert, synchronous release
+``in_valid``           in     1                                   an event is offered
+``in_ready``           out    1                  0                high in ACCUM, DRAIN and READOUT; low in
+                                                                  reset, INIT and CLEAR
+``in_value``           in     ``VALUE_W``                         the event's energy value
+``bin_offset``         in     ``VALUE_W``                         value of bin 0's lower edge (from cfg_bank)
+``bin_shift``          in     ``SHIFT_W``                         log2 of the bin width (from cfg_bank)
+``period_end``         in     1                                   strobe: end the current period; every cycle
+                                                                  it is high counts as one strobe
+``out_valid``          out    1                  0                a readout word is offered
+``out_ready``          in     1                                   the consumer takes it
+``out_data``           out    32                 0                readout word; 0 while ``out_valid`` is low
+``out_uncorr``         out    1                  0                the bin word had a double error (beside
+                                                                  ``out_data``); 0 for header words
+``out_last``           out    1                  0                the last bin word of a readout
+``mem0_rd_en``         out    1                  0                bank 0 read port: read ``mem0_rd_addr``
+``mem0_rd_addr``       out    ``BIN_W``          0                0 while ``mem0_rd_en`` is low
+``mem0_rd_data``       in     ``CODE_W``                          the word read, in the cycle after the read
+``mem0_wr_en``         out    1                  0                bank 0 write port: write at the end of the cycle
+``mem0_wr_addr``       out    ``BIN_W``          0                0 while ``mem0_wr_en`` is low
+``mem0_wr_data``       out    ``CODE_W``         0                codeword; 0 while ``mem0_wr_en`` is low
+``mem1_*``             \-     \-                 \-               bank 1, the same six pins
+``corr_pulse``         out    1                  0                the accumulation path corrected a single error
+``uncorr_pulse``       out    1                  0                the accumulation path found a double error
+``err_bank``           out    1                  0                bank of the last pulse (held between pulses)
+``err_bin``            out    ``BIN_W``          0                bin of the last pulse (held between pulses)
+``acc_bank``           out    1                  0                the accumulating bank
+``swap_pending``       out    1                  0                a ``period_end`` is held (late swap)
+``tmr_err``            out    1                  0                replicas disagreed in the previous cycle
+=====================  =====  =================  ===============  ==============================================
+
+A codeword holds the count in bits ``[BIN_COUNT_W-1:0]`` and check bit k in
+bit ``BIN_COUNT_W + k``, as nibble_scrub's code does. The all-zero codeword
+is the code of count 0, so a cleared word is a valid zero.
+
+The read and write pins come from the block's registers through a
+multiplexer (``sh_mem_port``), with no path from an input. ``in_ready``,
+``out_valid``, ``acc_bank`` and ``swap_pending`` come from TMR voters;
+``out_data`` from the FIFO storage through its read multiplexer.
+
+Memory
+======
+
+Each bank is one external synchronous SRAM with one read port and one write
+port (1R1W; the sky130 1rw1r macros fit, their rw port as the write port),
+``NUM_BINS`` words of ``CODE_W`` bits:
+
+* **Read:** with ``memN_rd_en`` high in cycle t, the word at
+  ``memN_rd_addr`` is sampled at the end of cycle t and is on
+  ``memN_rd_data`` in cycle t+1 (one-cycle read). ``memN_rd_data`` is not
+  used in any other cycle.
+* **Write:** with ``memN_wr_en`` high in cycle t, ``memN_wr_data`` is written
+  at ``memN_wr_addr`` at the end of cycle t; a read sampled at the end of
+  cycle t+1 or later returns it.
+* **Same address in the same cycle:** the block never uses the data of a
+  read that is sampled at the same edge as a write to the same address (the
+  hazard unit forwards instead). The bench's model may return anything for
+  it.
+
+The block never reads or writes an address at or above ``NUM_BINS``. Bank
+roles: the **accumulating bank** (``acc_bank``) takes the counts; the other
+is the **readout bank**.
+
+Bin mapping
+===========
+
+``sh_bin_map``, in the cycle t in which an event is accepted, from
+``in_value``, ``bin_offset`` and ``bin_shift`` as they are in cycle t:
+
+* ``in_value < bin_offset``: **underflow**;
+* otherwise ``scaled = (in_value - bin_offset) >> bin_shift`` (a logical
+  shift of the ``VALUE_W``-bit difference; a shift of ``VALUE_W`` or more
+  gives 0); ``scaled >= NUM_BINS``: **overflow**;
+* otherwise **in range**, ``bin = scaled``.
+
+The result is a **token** ``{valid, bank, kind, bin}`` in register M in cycle
+t+1, ``bank`` being ``acc_bank`` of cycle t. Underflow and overflow tokens
+are counted and go no further; only in-range tokens read and write a bank.
+
+Accumulation pipeline
+=====================
+
+``sh_accum``. Every stage advances every cycle; nothing stalls. An event
+accepted in cycle t:
+
+::
+
+   cycle   t          t+1            t+2               t+3                 t+4              t+5
+          +--------+ +------------+ +---------------+ +-----------------+ +--------------+
+          | A      | | M          | | D             | | C               | | W            |
+          | accept |-| token      |-| token         |-| token, counted  |-| bank, bin,   |--> RAM holds
+          | bin map| | read pins: | | rd_data pins, | | base = forward  | | codeword:    |    the new count
+          |        | | rd_en,     | | Hsiao decode; | | or RAM; +1 sat. | | write pins   |    from t+5
+          |        | | rd_addr    | | hazard compare| | or restart 1;   | | history H1,  |
+          |        | |            | | against C,W,H1| | Hsiao encode    | | H2 shift on  |
+          +--------+ +------------+ +---------------+ +-----------------+ +--------------+
+   counted:          events, under-                   saturated, corr-   corr_pulse /
+                     flow, overflow                   ected, uncorrect-  uncorr_pulse
+                     (end of t+1)                     able (end of t+3)  in cycle t+4
+
+Registers, per stage (``_m``, ``_d``, ``_c``, ``_w``, ``_h1``, ``_h2``):
+
+=========  ======================================  =================================================
+register   fields                                   loaded
+=========  ======================================  =================================================
+M          valid, bank, kind, bin                  in ``sh_bin_map``, every cycle (valid = accepted)
+D          valid (in range), bank, bin             every cycle from M
+C          valid, bank, bin, forward select (3,    every cycle from D: the corrected count, the
+           one-hot or zero), count, status         decoder status (clean / corrected /
+           (3, one-hot)                            uncorrectable) and the hazard unit's select
+W          valid, bank, bin, codeword              every cycle: the result of C
+H1, H2     valid, bank, bin, count                 every cycle: H1 from W, H2 from H1
+=========  ======================================  =================================================
+
+**Pipeline depth** ``ACC_DEPTH`` = 4: the write of an event accepted in cycle
+t is on the write pins in cycle t+4 and is in the RAM at the end of cycle
+t+4. A read whose address is on the pins in cycle t+5 or later returns the
+new count; the count is **visible in the RAM from cycle t+5**.
+
+**Stage C** computes, from its base count ``base``:
+
+* if the decoder found a double error and the base came from the RAM: the
+  bin **restarts at one**; uncorrectable;
+* else if ``base`` is ``2**BIN_COUNT_W - 1``: the count stays there;
+  saturated (the event is not added);
+* else ``base + 1``; corrected if the RAM word had a single error and the
+  base came from the RAM.
+
+The new count is encoded and loaded into W; W drives the write pins of its
+bank in the next cycle. Every in-range token writes, a saturated one too.
+
+Hazard unit
+===========
+
+A token X accepted in cycle t reads the RAM at the end of cycle t+1. An
+earlier token Y of the same bank and bin, accepted d cycles before X, writes
+at the end of cycle t+4-d. The RAM word X reads holds Y's count only if
+``t+4-d < t+1``, that is d >= 4. For d = 1, 2, 3 X must take Y's count
+from the pipeline: at X's stage C (cycle t+3), Y is in W (d = 1), H1
+(d = 2) or H2 (d = 3).
+
+The hazard unit compares, in stage D, X's bank and bin with those of the
+valid tokens in C, W and H1 (which are in W, H1 and H2 in the next cycle)
+and registers a one-hot select into C: the **nearest match wins** (W over
+H1 over H2), because each write already holds every earlier count of its
+bin. With no match the base is the RAM word, corrected. A token that takes
+a forwarded count ignores the RAM word altogether, an error in it included:
+that word is stale, and Y's write replaces it at or after X's read.
+
+=============================================  ========================================================
+case                                           what the hazard unit does
+=============================================  ========================================================
+same bin, same bank, every cycle               every token forwards from W (d = 1): one count added
+                                               per event, one write per cycle
+bin repeating at distance d = 1                forward from W
+d = 2                                          forward from H1
+d = 3                                          forward from H2; X's read collides with Y's write
+                                               (same edge): read data ignored
+d = 4                                          from the RAM (Y written at the end of cycle t, X
+                                               reads at the end of t+1)
+d = 5, 6 (up to depth + 2) and beyond          from the RAM
+several earlier tokens of the bin in flight    the nearest: it already holds the others' counts
+two banks across a swap, same bin              bank differs: no match, each from its own bank's RAM;
+                                               the banks never share a word
+an error in the RAM word of a bin in flight    X forwards: the word is ignored, not reported; Y's
+(X forwards)                                   write overwrites it
+an error in the RAM word, no match             corrected (report, count + 1) or restart at one
+                                               (report)
+an error in the word just written (d >= 4)     seen by the next reader from the RAM, as above
+underflow or overflow token                    no read, no write, never matched
+=============================================  ========================================================
+
+So every accepted event is counted exactly once in its bin (or in the
+saturated, underflow or overflow count), at one event per cycle for any
+bin sequence.
+
+Periods and bank roles
+======================
+
+``sh_bank_ctrl`` holds one TMR register: state, ``acc_bank``, ``pending``,
+``late``, ``ptr`` (``BIN_W`` bits) and ``period`` (``PERIOD_W`` bits).
+
+============  ========  ==================================================================
+state         code      behaviour
+============  ========  ==================================================================
+``INIT``      3'b000    reset state, one cycle; next CLEAR, ``ptr`` = 0
+``CLEAR``     3'b001    both banks' write pins write the zero codeword at ``ptr``;
+                        ``ptr`` + 1; after ``ptr`` = ``NUM_BINS - 1``: ACCUM, ``ptr`` = 0
+``ACCUM``     3'b010    accumulate in ``acc_bank``; the readout bank is free (cleared)
+``DRAIN``     3'b011    the old bank's tokens finish; ``ptr`` counts down from
+                        ``DRAIN_CYCLES - 1``; after 0: READOUT
+``READOUT``   3'b100    ``sh_readout`` streams and clears the readout bank; when its last
+                        word is taken: ACCUM
+illegal       101, 110, **safe state: INIT**, every field at its reset value: the clear of
+              111       both banks restarts, as after reset
+============  ========  ==================================================================
+
+In CLEAR, a ``ptr`` at or above ``NUM_BINS`` also goes to INIT; in DRAIN, a
+``ptr`` above ``DRAIN_CYCLES - 1`` is reloaded with ``DRAIN_CYCLES - 1``.
+Both take an upset the voters cannot outvote (two replicas, or
+``TMR_CTRL`` = 0). In ACCUM and READOUT ``ptr`` is not used.
+
+**Swap.** In an ACCUM cycle with ``period_end`` high or ``pending`` set, the
+banks swap at the end of that cycle: ``acc_bank`` flips, ``period`` + 1,
+``late`` takes ``pending``, ``pending`` clears, the state goes to DRAIN. Events
+accepted in the swap cycle count in the old bank; events from the next cycle
+in the new one. Tokens in flight carry their bank and finish in it.
+
+**Held swap.** A ``period_end`` in INIT, CLEAR, DRAIN or READOUT sets
+``pending`` (``swap_pending`` shows it from the next cycle); further strobes
+while it is set are absorbed. The current period goes on; in the first ACCUM
+cycle the swap happens at its end, with ``late`` = 1 in the header of the
+period that was prolonged. A strobe in the last READOUT cycle is held as
+well, so its swap comes at the end of the next (ACCUM) cycle.
+
+**After reset**, INIT in cycle 0, CLEAR in cycles 1 to ``NUM_BINS`` (bin k of
+both banks written with zero in cycle k+1), ACCUM from cycle
+``NUM_BINS + 1``: ``in_ready`` is low for the first ``NUM_BINS + 1`` cycles.
+Period 0 accumulates in bank 0. A ``period_end`` during INIT or CLEAR is held:
+period 0 then ends after its first cycle, late, and may hold the one event
+of that cycle.
+
+Timeline of one swap at the end of cycle n (no back-pressure, ``H`` =
+``HDR_WORDS``, ``B`` = ``NUM_BINS``):
+
+======================  ==========================================================
+cycle                   what happens
+======================  ==========================================================
+n                       ACCUM, ``period_end`` (or ``pending``); events of cycle n
+                        go to the old bank
+n+1 ... n+4             DRAIN: the old bank's last writes (token of cycle n writes
+                        in n+4); its counters complete by the end of n+3
+n+5                     READOUT: first word issued
+n+8 ... n+7+H+B         ``out_valid``, word w in cycle n+8+w
+n+8+H+B                 ACCUM: the next ``period_end`` is taken at once
+======================  ==========================================================
+
+Period counters
+===============
+
+``sh_period_cnt`` holds one set of counters per bank, for the period that
+bank accumulates. A set counts the tokens that carry its bank, so counts of
+events in flight land in the right period after a swap.
+
+=================  ========  ========================================================
+counter            bits      counts (saturating at all ones)
+=================  ========  ========================================================
+live               32        cycles in ACCUM, DRAIN or READOUT with the bank
+                             accumulating (the swap cycle belongs to the old period)
+events             32        accepted events, underflow and overflow included
+underflow          32        underflow events
+overflow           32        overflow events
+saturated          32        in-range events whose bin was already at its maximum
+acc corrected      16        single errors corrected by the accumulation path
+acc uncorrectable  16        double errors found by the accumulation path (restarts)
+=================  ========  ========================================================
+
+Events, underflow and overflow count at the end of the M cycle (t+1);
+saturated and the two error counts at the end of the C cycle (t+3); live at
+the end of the cycle it counts. At the end of a swap cycle the new
+accumulating bank's set is cleared (it was read out before). In INIT and
+CLEAR both sets are held at zero.
+
+Two more counters, single, count the readout path's errors: **ro
+corrected** and **ro uncorrectable**, 16 bits each, saturating, counted when
+a bin word is decoded. Since the header precedes the bins, a readout's
+errors cannot go into its own header: they go into header word 7 of the
+**next** readout (of the other bank, the next period). They are cleared when
+header word 7 is formed, and held at zero in INIT and CLEAR. The first
+readout after reset reports zero; the errors of the last readout before a
+reset are never reported.
+
+Readout stream
+==============
+
+``sh_readout`` streams the readout bank while the state is READOUT: words
+0 to ``HDR_WORDS + NUM_BINS - 1``, header first, on a 32-bit valid/ready
+output. ``out_valid`` stays high, with ``out_data``, ``out_uncorr`` and
+``out_last`` unchanged, until ``out_ready``; a word is taken in a cycle with
+both high.
+
+=====  ========  ==============================================================
+word   bits      field
+=====  ========  ==============================================================
+0      [31:24]   ``HDR_MARK`` = 0xA5
+       [23:17]   0
+       [16]      late: the swap that ended this period was held
+       [15:0]    period number (0 is the first period after reset; wraps)
+1      [31:0]    live cycles
+2      [31:0]    events
+3      [31:0]    underflow
+4      [31:0]    overflow
+5      [31:0]    saturated
+6      [31:16]   accumulation-path corrected errors of this period
+       [15:0]    accumulation-path uncorrectable errors of this period
+7      [31:16]   readout-path corrected errors of the previous readout
+       [15:0]    readout-path uncorrectable errors of the previous readout
+8+k    [31:``BIN_COUNT_W``]  0
+       [``BIN_COUNT_W``-1:0]  count of bin k, corrected; with a double error the
+                 data bits as read, uncorrected, and ``out_uncorr`` = 1
+=====  ========  ==============================================================
+
+``out_last`` is high with word ``HDR_WORDS + NUM_BINS - 1`` only;
+``out_uncorr`` is 0 on header words.
+
+**Read pipeline.** A word is *issued* in cycle c (the issue index steps),
+is in the read stage R in cycle c+1 (for a bin word, its read is on the
+readout bank's read pins), in the decode stage X in cycle c+2 (a header
+word is formed from the counters; a bin word is decoded from ``rd_data``,
+and the bin's **read-and-clear** write, the zero codeword at that address,
+is on the bank's write pins in the same cycle c+2), and is pushed into the
+output FIFO (``RO_FIFO_DEPTH`` = 4 entries) at the end of c+2; ``out_valid``
+with it from c+3. A word is issued in a READOUT cycle when words are left
+and ``count - taken + in_R + in_X < RO_FIFO_DEPTH`` (``count`` the FIFO's
+words, ``taken`` 1 if a word is taken in this cycle): nothing issued ever
+waits for room.
+
+**Readout time.** The first word is issued in the first READOUT cycle (n+5
+after a swap at the end of n) and is offered from n+8 (``RO_LATENCY`` = 3).
+From then on ``out_valid`` stays high until the last word is taken; with
+``out_ready`` always high one word is taken per cycle and the whole bank,
+header included, takes ``HDR_WORDS + NUM_BINS`` cycles (1032 at the
+defaults, 20.64 us at 50 MHz). Each cycle with ``out_valid`` high and
+``out_ready`` low adds exactly one cycle; the FIFO and the issue rule
+create no other gap. Swap to ACCUM: ``DRAIN_CYCLES + RO_LATENCY + HDR_WORDS
++ NUM_BINS + stalls + 1`` cycles.
+
+READOUT ends at the end of the cycle in which the last word is taken; the
+readout state then holds at idle (index 0, nothing in flight, FIFO empty)
+while the state is not READOUT. Leaving READOUT any other way (reset, an
+illegal state) drops the words still in the FIFO: ``out_valid`` falls
+without a handshake.
+
+Error reports
+=============
+
+``sh_err_report`` registers the accumulation path's results of stage C: for
+a token accepted in cycle t, ``corr_pulse`` or ``uncorr_pulse`` is high for
+one cycle in cycle t+4, with ``err_bank`` and ``err_bin`` of its bank and
+bin in the same cycle (they keep their value until the next pulse). A token
+that forwards never pulses. The readout path does not pulse: its errors are
+flagged with ``out_uncorr`` and counted in the next header.
+
+Triple modular redundancy
+=========================
+
+With ``TMR_CTRL`` = 1 each register below is an ``ns_tmr_reg``: three
+replicas, one voter per replica, voter refresh when not enabled; one next
+state is computed from voter 0 for all replicas. A single upset in one
+replica, at any cycle, leaves every port cycle for cycle unchanged except
+``tmr_err``, which is high in the next cycle (registered OR of every
+register's disagreement, in ``sh_bank_ctrl``).
+
+============================  ============  ===============  ====================================
+register                      unit          instance         bits per replica
+============================  ============  ===============  ====================================
+bank control                  sh_bank_ctrl  ``u_ctrl_tmr``   state (3), ``acc_bank``, ``pending``,
+                                                             ``late``, ``ptr`` (``BIN_W``),
+                                                             ``period`` (16): 32 at the defaults
+readout control               sh_readout    ``u_ro_tmr``     issue index, R valid and index, X
+                                                             valid and index (``IDX_W`` each),
+                                                             FIFO write and read pointers (3
+                                                             each): 41 at the defaults
+============================  ============  ===============  ====================================
+
+In the readout control a FIFO count (write minus read pointer) above 4 sets
+the read pointer to the write pointer (FIFO emptied); an issue index above
+``HDR_WORDS + NUM_BINS`` counts as all issued; a stage index at or above
+that is dropped. Unit instances in ``spec_hist``: ``u_bin_map``,
+``u_accum``, ``u_bank_ctrl``, ``u_period_cnt``, ``u_readout``,
+``u_err_report``, ``u_mem_port``.
+
+Unprotected registers (data), and what one upset in one of them does:
+
+=============================  ================================================================
+register                       effect of one upset
+=============================  ================================================================
+M valid                        an event lost or a phantom event (events count and one bin off
+                               by one)
+M bank, kind, bin              one event counted in the wrong bank, class or bin
+D valid, bank, bin             one count lost, added, or put into the wrong bank or bin (with its
+                               read from another word)
+C count                        one bin written with a wrong count, encoded as valid: undetected
+C status, forward select       one event takes a wrong base (the RAM word or another write) or a
+                               wrong correction or restart; a wrong report pulse
+W codeword                     one bin written with a single-bit error: corrected by its next
+                               read, unless a token forwards the flipped count in the next three
+                               cycles (then a wrong count, undetected)
+W valid, bank, bin             one write lost or to the wrong word
+H1, H2                         a wrong count only if a token forwards from it
+period counters                one header field wrong (by the flipped bit's weight)
+readout error counters         header word 7 wrong
+readout FIFO storage           one output word, flag or ``out_last`` wrong
+error report registers         one spurious or lost pulse, or a wrong ``err_bank``/``err_bin``
+``tmr_err`` register           one spurious ``tmr_err`` pulse
+=============================  ================================================================
+
+A RAM word is protected by its code: one upset is corrected where it is read
+(accumulation or readout), two are detected.
+
+Reset
+=====
+
+``rst_n`` low clears at once: the bank control (INIT, bank 0, nothing
+pending, period 0), the readout control, the token valid bits of M, D, C,
+W, H1 and H2, both period counter sets, the readout error counters, the
+error report registers and ``tmr_err``. All outputs take their reset values
+asynchronously. The token fields, counts and codewords of the pipeline and
+the readout FIFO storage are not reset; nothing reads them before they are
+written. Both banks' contents are unknown after power-up; CLEAR zeroes them.
+A reset in any state discards the period and the readout in progress.
+
+Units and interfaces
+====================
+
+Each unit is one module in ``rtl/spec_hist/``. Between units, signals are
+named ``source_destination_meaning_stage``: units ``map``, ``acc``, ``rep``
+(error report), ``ctrl``, ``cnt``, ``ro``, ``mem``, or ``all`` for several
+destinations; stages ``a`` (combinational in the acceptance or decision
+cycle), ``m``, ``c``, ``w`` (accumulation registers), ``r``, ``x`` (readout
+stages), ``q`` (state with no pipeline stage).
+
+==============  ================================================================
+unit            function
+==============  ================================================================
+sh_pkg          constants, states, header layout, packed structs (``sh_types``)
+sh_bin_map      value to bin, underflow and overflow; register M
+sh_accum        stages D, C, W, H1, H2; Hsiao decode, increment, encode; hazard
+                unit
+sh_bank_ctrl    bank roles, swap, held swap and late flag, CLEAR, DRAIN, period
+                number (TMR); ``tmr_err``
+sh_period_cnt   per-bank period counters and the readout error counters
+sh_readout      header and bin words, read-and-clear, output FIFO (TMR
+                control)
+sh_err_report   ``corr_pulse``, ``uncorr_pulse``, ``err_bank``, ``err_bin``
+sh_mem_port     per-bank multiplexer of the read and write pins
+spec_hist       top, wiring only, parameter checks
+==============  ================================================================
+
+Types (``sh_types#(NUM_BINS, BIN_COUNT_W)``):
+
+==================  ======================================================================
+type                fields
+==================  ======================================================================
+``token_t``         ``valid``, ``bank``, ``kind`` (``bin_kind_e``: ``KIND_IN_RANGE`` = 0,
+                    ``KIND_UNDERFLOW`` = 1, ``KIND_OVERFLOW`` = 2), ``bin`` (``BIN_W``)
+``rd_cmd_t``        ``en``, ``bank``, ``addr`` (``BIN_W``)
+``wr_cmd_t``        ``en``, ``bank``, ``addr`` (``BIN_W``), ``codeword`` (``CODE_W``)
+``clear_cmd_t``     ``en``, ``addr`` (``BIN_W``): a write to both banks
+``acc_result_t``    ``valid``, ``bank``, ``bin``, ``saturated``, ``corrected``,
+                    ``uncorrectable``: stage C's outcome, at most one flag set
+``ctrl_state_t``    ``state`` (``sh_state_e``), ``acc_bank``, ``pending``, ``late``,
+                    ``ptr`` (``BIN_W``), ``period`` (16)
+``ro_state_t``      ``issue_idx``, ``rd_valid``, ``rd_idx``, ``dec_valid``, ``dec_idx``
+                    (``IDX_W`` each index), ``fifo_wr``, ``fifo_rd`` (3 each)
+==================  ======================================================================
+
+In ``sh_pkg`` itself: ``hdr_counts_t`` (``live``, ``events``, ``underflow``,
+``overflow``, ``saturated``: 32 each; ``acc_corr``, ``acc_uncorr``,
+``ro_corr``, ``ro_uncorr``: 16 each), ``ro_err_t`` (``corrected``,
+``uncorrectable``), ``ro_word_t`` (``data`` 32, ``uncorr``, ``last``).
+
+Ports of the units (clock and reset omitted; all units have ``clk`` and
+``rst_n`` except ``sh_mem_port``, which is combinational):
+
+=================  ==========================  =====  ================  =========================================
+unit               port                        dir    type              meaning
+=================  ==========================  =====  ================  =========================================
+sh_bin_map         ``in_valid``                in     1
+                   ``in_value``                in     ``VALUE_W``
+                   ``bin_offset``              in     ``VALUE_W``
+                   ``bin_shift``               in     ``SHIFT_W``
+                   ``ctrl_map_ready_q``        in     1                 ``in_ready``
+                   ``ctrl_all_bank_q``         in     1                 ``acc_bank``
+                   ``map_all_token_m``         out    ``token_t``       register M
+sh_accum           ``map_all_token_m``         in     ``token_t``       register M
+                   ``mem0_rd_data``            in     ``CODE_W``
+                   ``mem1_rd_data``            in     ``CODE_W``
+                   ``acc_mem_rd_m``            out    ``rd_cmd_t``      read of M's in-range token
+                   ``acc_mem_wr_w``            out    ``wr_cmd_t``      register W
+                   ``acc_all_result_c``        out    ``acc_result_t``  stage C's outcome (before the edge)
+sh_err_report      ``acc_all_result_c``        in     ``acc_result_t``
+                   ``corr_pulse`` ...          out                      the four report ports
+                   ``err_bin``
+sh_bank_ctrl       ``period_end``              in     1
+                   ``ro_ctrl_done_x``          in     1                 last word taken in this cycle
+                   ``ro_ctrl_mismatch_q``      in     1                 readout control replicas disagree
+                   ``ctrl_map_ready_q``        out    1                 also ``in_ready``
+                   ``ctrl_all_bank_q``         out    1                 also ``acc_bank``
+                   ``ctrl_cnt_swap_a``         out    1                 the banks swap at the end of this cycle
+                   ``ctrl_cnt_live_q``         out    1                 ACCUM, DRAIN or READOUT
+                   ``ctrl_cnt_hold_q``         out    1                 INIT or CLEAR: counters held at zero
+                   ``ctrl_ro_active_q``        out    1                 READOUT
+                   ``ctrl_ro_bank_q``          out    1                 the readout bank, not ``acc_bank``
+                   ``ctrl_ro_period_q``        out    16                number of the period being read out
+                   ``ctrl_ro_late_q``          out    1                 its late flag
+                   ``ctrl_mem_clear_q``        out    ``clear_cmd_t``   CLEAR's write
+                   ``swap_pending``            out    1
+                   ``tmr_err``                 out    1
+sh_period_cnt      ``map_all_token_m``         in     ``token_t``
+                   ``acc_all_result_c``        in     ``acc_result_t``
+                   ``ctrl_all_bank_q``         in     1                 ``acc_bank``
+                   ``ctrl_cnt_swap_a``         in     1
+                   ``ctrl_cnt_live_q``         in     1
+                   ``ctrl_cnt_hold_q``         in     1
+                   ``ro_cnt_err_x``            in     ``ro_err_t``      readout-path error of the word in X
+                   ``ro_cnt_clear_x``          in     1                 header word 7 formed
+                   ``cnt_ro_counts_q``         out    ``hdr_counts_t``  the readout bank's set and the readout
+                                                                        error counters
+sh_readout         ``ctrl_ro_active_q``        in     1
+                   ``ctrl_ro_bank_q``          in     1                 readout bank (not ``acc_bank``)
+                   ``ctrl_ro_period_q``        in     16
+                   ``ctrl_ro_late_q``          in     1
+                   ``cnt_ro_counts_q``         in     ``hdr_counts_t``
+                   ``mem0_rd_data``            in     ``CODE_W``
+                   ``mem1_rd_data``            in     ``CODE_W``
+                   ``out_ready``               in     1
+                   ``out_valid`` ...           out                      the four stream outputs
+                   ``out_last``
+                   ``ro_mem_rd_r``             out    ``rd_cmd_t``      read of the bin word in R
+                   ``ro_mem_wr_x``             out    ``wr_cmd_t``      read-and-clear write of the bin in X
+                   ``ro_cnt_err_x``            out    ``ro_err_t``
+                   ``ro_cnt_clear_x``          out    1
+                   ``ro_ctrl_done_x``          out    1
+                   ``ro_ctrl_mismatch_q``      out    1
+sh_mem_port        ``acc_mem_rd_m``            in     ``rd_cmd_t``
+                   ``ro_mem_rd_r``             in     ``rd_cmd_t``
+                   ``acc_mem_wr_w``            in     ``wr_cmd_t``
+                   ``ro_mem_wr_x``             in     ``wr_cmd_t``
+                   ``ctrl_mem_clear_q``        in     ``clear_cmd_t``
+                   ``mem0_*``, ``mem1_*``      out                      the read and write pins of both banks
+=================  ==========================  =====  ================  =========================================
+
+``sh_mem_port`` gives each port of each bank to at most one source: a read
+port to the accumulation read of that bank or else the readout read; a
+write port to CLEAR, else the accumulation write of that bank, else the
+readout's clear write. Only after an illegal state (tokens still in flight
+while CLEAR runs) do two sources meet; CLEAR then wins and the token's write
+is dropped, which the clear makes harmless.
+
+Assertions
+==========
+
+Bound checker modules (``rtl/spec_hist/chk/``) hold the concurrent
+assertions; every simulation binds them with assertions on. The checkers
+must hold:
+
+* **Input handshake:** ``in_ready`` is high in every ACCUM, DRAIN and
+  READOUT cycle and low otherwise; an upstream that drops ``in_valid`` or
+  changes ``in_value`` before ``in_ready`` is flagged (a protocol violation
+  of the source, as nibble_scrub flags a dropped request).
+* **Output handshake:** ``out_valid`` with ``out_data``, ``out_uncorr`` and
+  ``out_last`` held until ``out_ready``, except through a reset or out of an
+  illegal state; ``out_data`` zero while ``out_valid`` is low.
+* **Readout bank untouched:** no accumulation read or write of the bank in
+  READOUT; only the readout's clear writes go to it.
+* **One access per port:** at most one source on each read port and each
+  write port of each bank per cycle; no address at or above ``NUM_BINS``.
+* **Conservation:** for every bank and bin, the count in the RAM (decoded)
+  plus the events of that bin in flight equals the checker's tally of
+  accepted events, saturation and restarts accounted for; every write is
+  the newest count of its bin plus one (or the maximum, or one).
+* **Readout length:** every readout is exactly ``HDR_WORDS + NUM_BINS``
+  words, header word 0 first with ``HDR_MARK``, ``out_last`` on the last
+  word only; every bin word is followed in the same cycle as its decode by
+  the zero write to its address.
+* **Bank control:** one swap per ``period_end`` or pending; the period
+  number steps by one per swap; ``in_ready`` low for exactly
+  ``NUM_BINS + 1`` cycles after reset; no swap outside ACCUM.
+* **TMR:** ``tmr_err`` high exactly in the cycle after a replica
+  disagreement.
+
+Formal proofs (by the tests' author, at reduced sizes): no count lost or
+doubled through the hazard unit, no write into the readout bank, one
+replica upset changes no output; each also a concurrent assertion.

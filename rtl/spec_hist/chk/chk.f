@@ -1,0 +1,1 @@
+# spec_hist bound checkers
