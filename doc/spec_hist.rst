@@ -121,8 +121,11 @@ name                 value   meaning
 ``FWD_DEPTH``        3       writes the hazard unit forwards from
 ``DRAIN_CYCLES``     4       cycles in DRAIN (= ``ACC_DEPTH``)
 ``RO_FIFO_DEPTH``    4       readout output FIFO entries
-``RO_LATENCY``       3       first READOUT cycle to the first ``out_valid``
 ===================  ======  ====================================================
+
+The readout's latency, ``RO_LATENCY`` = 3 cycles from the first READOUT
+cycle to the first ``out_valid``, follows from its stages (see Readout
+stream).
 
 Ports
 =====
@@ -242,7 +245,9 @@ C          valid, bank, bin, forward select (3,    every cycle from D: the corre
            one-hot or zero), count, status         decoder status (clean / corrected /
            (3, one-hot)                            uncorrectable) and the hazard unit's select
 W          valid, bank, bin, codeword              every cycle: the result of C
-H1, H2     valid, bank, bin, count                 every cycle: H1 from W, H2 from H1
+H1         valid, bank, bin, count                 every cycle from W
+H2         count                                   every cycle from H1 (its bank and bin were
+                                                   compared while it was in H1)
 =========  ======================================  =================================================
 
 **Pipeline depth** ``ACC_DEPTH`` = 4: the write of an event accepted in cycle
@@ -392,7 +397,8 @@ Events, underflow and overflow count at the end of the M cycle (t+1);
 saturated and the two error counts at the end of the C cycle (t+3); live at
 the end of the cycle it counts. At the end of a swap cycle the new
 accumulating bank's set is cleared (it was read out before). In INIT and
-CLEAR both sets are held at zero.
+CLEAR (and in the cycle of an illegal state code) both sets are held at
+zero.
 
 Two more counters, single, count the readout path's errors: **ro
 corrected** and **ro uncorrectable**, 16 bits each, saturating, counted when
@@ -582,11 +588,15 @@ type                fields
 ``clear_cmd_t``     ``en``, ``addr`` (``BIN_W``): a write to both banks
 ``acc_result_t``    ``valid``, ``bank``, ``bin``, ``saturated``, ``corrected``,
                     ``uncorrectable``: stage C's outcome, at most one flag set
-``ctrl_state_t``    ``state`` (``sh_state_e``), ``acc_bank``, ``pending``, ``late``,
-                    ``ptr`` (``BIN_W``), ``period`` (16)
-``ro_state_t``      ``issue_idx``, ``rd_valid``, ``rd_idx``, ``dec_valid``, ``dec_idx``
-                    (``IDX_W`` each index), ``fifo_wr``, ``fifo_rd`` (3 each)
 ==================  ======================================================================
+
+The TMR registers' structs are local to their units: ``ctrl_state_t`` in
+``sh_bank_ctrl`` (``state`` of type ``sh_state_e``, ``acc_bank``,
+``pending``, ``late``, ``ptr`` of ``BIN_W`` bits, ``period`` of 16) and
+``ro_state_t`` in ``sh_readout`` (``issue_idx``, ``rd_valid``, ``rd_idx``,
+``dec_valid``, ``dec_idx``, ``IDX_W`` bits each index, ``fifo_wr``,
+``fifo_rd``, 3 bits each), packed in that order, first field in the top
+bits.
 
 In ``sh_pkg`` itself: ``hdr_counts_t`` (``live``, ``events``, ``underflow``,
 ``overflow``, ``saturated``: 32 each; ``acc_corr``, ``acc_uncorr``,
@@ -622,7 +632,8 @@ sh_bank_ctrl       ``period_end``              in     1
                    ``ctrl_all_bank_q``         out    1                 also ``acc_bank``
                    ``ctrl_cnt_swap_a``         out    1                 the banks swap at the end of this cycle
                    ``ctrl_cnt_live_q``         out    1                 ACCUM, DRAIN or READOUT
-                   ``ctrl_cnt_hold_q``         out    1                 INIT or CLEAR: counters held at zero
+                   ``ctrl_cnt_hold_q``         out    1                 INIT, CLEAR or an illegal code: counters
+                                                                        held at zero
                    ``ctrl_ro_active_q``        out    1                 READOUT
                    ``ctrl_ro_bank_q``          out    1                 the readout bank, not ``acc_bank``
                    ``ctrl_ro_period_q``        out    16                number of the period being read out

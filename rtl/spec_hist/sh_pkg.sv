@@ -41,7 +41,6 @@ package sh_pkg;
   // Readout: issue, read stage R, decode stage X, FIFO, then the output.
   localparam int unsigned RO_FIFO_DEPTH = 4;
   localparam int unsigned RO_FIFO_PTR_W = 3;
-  localparam int unsigned RO_LATENCY = 3;
 
   typedef enum logic [2:0] {
     STATE_INIT    = 3'b000,
@@ -164,27 +163,6 @@ package sh_pkg;
       logic             uncorrectable;
     } acc_result_t;
 
-    // Bank control, held in TMR.
-    typedef struct packed {
-      sh_state_e           state;
-      logic                acc_bank;
-      logic                pending;
-      logic                late;
-      logic [BIN_W-1:0]    ptr;
-      logic [PERIOD_W-1:0] period;
-    } ctrl_state_t;
-
-    // Readout control, held in TMR: the next word to issue, the words in
-    // the read and decode stages, the FIFO pointers.
-    typedef struct packed {
-      logic [IDX_W-1:0]         issue_idx;
-      logic                     rd_valid;
-      logic [IDX_W-1:0]         rd_idx;
-      logic                     dec_valid;
-      logic [IDX_W-1:0]         dec_idx;
-      logic [RO_FIFO_PTR_W-1:0] fifo_wr;
-      logic [RO_FIFO_PTR_W-1:0] fifo_rd;
-    } ro_state_t;
   endclass
   /* verilator coverage_on */
   /* verilator lint_on DECLFILENAME */
