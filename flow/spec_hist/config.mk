@@ -1,0 +1,27 @@
+# OpenROAD flow settings for spec_hist on sky130hd, one clock at 50 MHz,
+# timed at the slow and fast corners. The two bin RAMs are outside the block:
+# their pins are the block's ports.
+NS_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export DESIGN_NAME = spec_hist
+export DESIGN_NICKNAME = spec_hist
+export PLATFORM = sky130hd
+
+export VERILOG_FILES = $(addprefix $(NS_REPO)/,$(shell grep -v '^\#' $(NS_REPO)/rtl/spec_hist/spec_hist.f))
+export SDC_FILE = $(NS_REPO)/flow/spec_hist/constraint.sdc
+# Writes the per-corner slack and routing figures that flow/pnr_check.py reads.
+export POST_FINAL_REPORT_TCL = $(NS_REPO)/flow/signoff.tcl
+
+# slang reads the SystemVerilog as written.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --max-constexpr-steps 4000000
+# Without -noabc, adders on sky130hd become slow ripple chains.
+export SYNTH_ARGS = -noabc
+
+export CORNERS = slow fast
+export SLOW_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
+export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ff_n40C_1v95.lib
+
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+export TNS_END_PERCENT = 100
