@@ -318,20 +318,21 @@ Periods and bank roles
 ``sh_bank_ctrl`` holds one TMR register: state, ``acc_bank``, ``pending``,
 ``late``, ``ptr`` (``BIN_W`` bits) and ``period`` (``PERIOD_W`` bits).
 
-============  ========  ==================================================================
-state         code      behaviour
-============  ========  ==================================================================
-``INIT``      3'b000    reset state, one cycle; next CLEAR, ``ptr`` = 0
-``CLEAR``     3'b001    both banks' write pins write the zero codeword at ``ptr``;
-                        ``ptr`` + 1; after ``ptr`` = ``NUM_BINS - 1``: ACCUM, ``ptr`` = 0
-``ACCUM``     3'b010    accumulate in ``acc_bank``; the readout bank is free (cleared)
-``DRAIN``     3'b011    the old bank's tokens finish; ``ptr`` counts down from
-                        ``DRAIN_CYCLES - 1``; after 0: READOUT
-``READOUT``   3'b100    ``sh_readout`` streams and clears the readout bank; when its last
-                        word is taken: ACCUM
-illegal       101, 110, **safe state: INIT**, every field at its reset value: the clear of
-              111       both banks restarts, as after reset
-============  ========  ==================================================================
+============  ==========  ================================================================
+state         code        behaviour
+============  ==========  ================================================================
+``INIT``      3'b000      reset state, one cycle; next CLEAR, ``ptr`` = 0
+``CLEAR``     3'b001      both banks' write pins write the zero codeword at ``ptr``;
+                          ``ptr`` + 1; after ``ptr`` = ``NUM_BINS - 1``: ACCUM, ``ptr`` = 0
+``ACCUM``     3'b010      accumulate in ``acc_bank``; the readout bank is free (cleared)
+``DRAIN``     3'b011      the old bank's tokens finish; ``ptr`` counts down from
+                          ``DRAIN_CYCLES - 1``; after 0: READOUT
+``READOUT``   3'b100      ``sh_readout`` streams and clears the readout bank; when its
+                          last word is taken: ACCUM
+illegal       3'b101,     **safe state: INIT**, every field at its reset value: the clear
+              3'b110,     of both banks restarts, as after reset
+              3'b111
+============  ==========  ================================================================
 
 In CLEAR, a ``ptr`` at or above ``NUM_BINS`` also goes to INIT; in DRAIN, a
 ``ptr`` above ``DRAIN_CYCLES - 1`` is reloaded with ``DRAIN_CYCLES - 1``.
@@ -418,26 +419,26 @@ output. ``out_valid`` stays high, with ``out_data``, ``out_uncorr`` and
 ``out_last`` unchanged, until ``out_ready``; a word is taken in a cycle with
 both high.
 
-=====  ========  ==============================================================
-word   bits      field
-=====  ========  ==============================================================
-0      [31:24]   ``HDR_MARK`` = 0xA5
-       [23:17]   0
-       [16]      late: the swap that ended this period was held
-       [15:0]    period number (0 is the first period after reset; wraps)
-1      [31:0]    live cycles
-2      [31:0]    events
-3      [31:0]    underflow
-4      [31:0]    overflow
-5      [31:0]    saturated
-6      [31:16]   accumulation-path corrected errors of this period
-       [15:0]    accumulation-path uncorrectable errors of this period
-7      [31:16]   readout-path corrected errors of the previous readout
-       [15:0]    readout-path uncorrectable errors of the previous readout
-8+k    [31:``BIN_COUNT_W``]  0
-       [``BIN_COUNT_W``-1:0]  count of bin k, corrected; with a double error the
-                 data bits as read, uncorrected, and ``out_uncorr`` = 1
-=====  ========  ==============================================================
+=====  =============  =========================================================
+word   bits           field
+=====  =============  =========================================================
+0      [31:24]        ``HDR_MARK`` = 0xA5
+       [23:17]        0
+       [16]           late: the swap that ended this period was held
+       [15:0]         period number (0 is the first period after reset; wraps)
+1      [31:0]         live cycles
+2      [31:0]         events
+3      [31:0]         underflow
+4      [31:0]         overflow
+5      [31:0]         saturated
+6      [31:16]        accumulation-path corrected errors of this period
+       [15:0]         accumulation-path uncorrectable errors of this period
+7      [31:16]        readout-path corrected errors of the previous readout
+       [15:0]         readout-path uncorrectable errors of the previous readout
+8+k    [31:C]         0, with C = ``BIN_COUNT_W``
+       [C-1:0]        count of bin k, corrected; with a double error the data
+                      bits as read, uncorrected, and ``out_uncorr`` = 1
+=====  =============  =========================================================
 
 ``out_last`` is high with word ``HDR_WORDS + NUM_BINS - 1`` only;
 ``out_uncorr`` is 0 on header words.
