@@ -133,7 +133,11 @@ module sh_accum
 
   // Stage D: the word of the token's bank, its syndrome and correction.
   always_comb begin
-    rd_word_d  = bank_d ? mem1_rd_data : mem0_rd_data;
+    rd_word_d = bank_d ? mem1_rd_data : mem0_rd_data;
+  end
+
+  // Its own process: it reads the encoder's output, which reads rd_word_d.
+  always_comb begin
     syndrome_d = check_recomputed_d ^ rd_word_d[CODE_W-1:BIN_COUNT_W];
   end
 

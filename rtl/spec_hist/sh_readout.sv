@@ -187,7 +187,11 @@ module sh_readout
 
   // Stage X: the bin word on the read pins, decoded, and its clear.
   always_comb begin
-    rd_word_x  = ctrl_ro_bank_q ? mem1_rd_data : mem0_rd_data;
+    rd_word_x = ctrl_ro_bank_q ? mem1_rd_data : mem0_rd_data;
+  end
+
+  // Its own process: it reads the encoder's output, which reads rd_word_x.
+  always_comb begin
     syndrome_x = check_recomputed_x ^ rd_word_x[CODE_W-1:BIN_COUNT_W];
   end
 
