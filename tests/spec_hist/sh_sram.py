@@ -66,6 +66,10 @@ class Sram1r1w:
     def flip_now(self, addr, bits):
         self.words[addr] ^= self.mask_of(bits, self.code_w)
 
+    def flip_now_mask(self, addr, mask):
+        self.words[addr] ^= mask
+        self.upsets_done.append((None, addr, mask))
+
     def pending_flips(self):
         return sum(len(flips) for flips in self.flips.values())
 
