@@ -157,6 +157,26 @@ hk_uart_TB_HDL := $(wildcard tests/hk_uart/hdl/*.sv)
 hk_uart_GATE_TESTS := tests/gate/test_gate_hk_uart.py
 GATE_BLOCKS += hk_uart
 
+BLOCKS += spec_hist
+
+spec_hist_RTL := rtl/spec_hist/spec_hist.f
+spec_hist_CHK := rtl/spec_hist/chk/chk.f
+spec_hist_TESTS := tests/spec_hist
+spec_hist_FLOW := flow/spec_hist/config.mk
+spec_hist_CONFIGS := default small
+spec_hist_default_PARAMS :=
+# The second configuration: a narrow value, a bin count that is not a power
+# of two, a short bin counter that saturates after 255 events, no TMR.
+spec_hist_small_PARAMS := VALUE_W=10 NUM_BINS=40 BIN_COUNT_W=8 TMR_CTRL=0
+spec_hist_TMR := yes
+# Verilator waivers of the files the block reads from nibble_scrub, each with its reason.
+spec_hist_VLT := flow/spec_hist/lint.vlt
+COVERAGE_BLOCKS += spec_hist
+spec_hist_TB_HDL := $(wildcard tests/spec_hist/hdl/*.sv)
+# Gate-level tests of the routed netlist (release check).
+spec_hist_GATE_TESTS := tests/gate/test_gate_spec_hist.py
+GATE_BLOCKS += spec_hist
+
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
 # A block's design and checker files followed by those of the block its
@@ -179,10 +199,10 @@ $(foreach block,$(BLOCKS),$(eval lint-$(block): lint-verilator-$(block) lint-sla
 
 lint-verilator-%:
 	$(foreach config,$($*_CONFIGS),\
-	  verilator --lint-only -Wall -f $($*_RTL) -f $($*_CHK) --top-module $* \
+	  verilator --lint-only -Wall $($*_VLT) -f $($*_RTL) -f $($*_CHK) --top-module $* \
 	    $(addprefix -G,$($*_$(config)_PARAMS)) &&) true
 	$(foreach tb,$($*_TB_HDL),\
-	  verilator --lint-only -Wall -f $($*_RTL) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
+	  verilator --lint-only -Wall $($*_VLT) -f $($*_RTL) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
 	$(foreach tb,$($*_SYSTEM_HDL),\
 	  verilator --lint-only -Wall $(call system_files,$*) $(tb) --top-module $(basename $(notdir $(tb))) &&) true
 
