@@ -77,10 +77,8 @@ module ns_pipe_chk
         && (token_a.addr_err == token_b.addr_err) && (token_a.addr == token_b.addr);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  logic snoop_hit_d;
   logic snoop_hit_c;
   logic snoop_hit_s;
-  logic snoop_hit_d_past;
   logic snoop_hit_c_past;
   logic result_matches_expected;
   logic result_in_range;
@@ -105,19 +103,16 @@ module ns_pipe_chk
       token_m_past     <= '0;
       wb_ok_d_past     <= 1'b0;
       wb_ok_c_past     <= 1'b0;
-      snoop_hit_d_past <= 1'b0;
       snoop_hit_c_past <= 1'b0;
     end else begin
       token_m_past     <= {token_m_past[PIPE_DEPTH-2:0], memp_pipe_token_m};
       wb_ok_d_past     <= token_d.wb_ok;
       wb_ok_c_past     <= token_c.wb_ok;
-      snoop_hit_d_past <= token_d.valid && snoop_hit_d;
       snoop_hit_c_past <= token_c.valid && snoop_hit_c;
     end
   end
 
   always_comb begin
-    snoop_hit_d = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_d.addr);
     snoop_hit_c = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_c.addr);
     snoop_hit_s = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == token_s.addr);
     token_m_expected = token_m_past[PIPE_DEPTH-1];
@@ -223,10 +218,13 @@ module ns_pipe_chk
   else $error("ns_pipe_chk: wb_ok of a result set although its stage-M token had it clear");
 
   // A client write cancels the write-back of every in-flight read of its
-  // address, including the result leaving S in that same cycle.
-  snoop_clears_d :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snoop_hit_d_past |-> !token_c.wb_ok)
-  else $error("ns_pipe_chk: write snoop did not clear wb_ok of the stage-D token");
+  // address in stages C and S, including the result leaving S in that same
+  // cycle. Stage D never holds a read in the snoop cycle (ns_top_chk asserts
+  // the slot order), so its token passes to C with its wb_ok unchanged.
+  snoop_skips_d :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    token_c.valid |-> token_c.wb_ok == wb_ok_d_past)
+  else $error("ns_pipe_chk: wb_ok changed between stages D and C");
 
   snoop_clears_c :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snoop_hit_c_past |-> !token_s.wb_ok)
@@ -238,16 +236,14 @@ module ns_pipe_chk
   else $error("ns_pipe_chk: write snoop did not clear wb_ok of the result");
 
   // Cover points: every decoder outcome of the errors table, the write-back
-  // of a correction cancelled by a client write in each of stages D, C and S,
+  // of a correction cancelled by a client write in each of stages C and S,
   // and an upset in each stage token.
-  logic live_read_d;
   logic live_read_c;
   logic live_read_s;
   logic flip_in_data;
   logic flip_in_check;
 
   always_comb begin
-    live_read_d   = token_d.valid && !token_d.addr_err && token_d.wb_ok;
     live_read_c   = token_c.valid && !token_c.addr_err && token_c.wb_ok;
     live_read_s   = token_s.valid && !token_s.addr_err && token_s.wb_ok;
     flip_in_data  = flip_s[DATA_W-1:0] != '0;
@@ -278,10 +274,6 @@ module ns_pipe_chk
 
   c_result_addr_err :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) result_out_of_range);
-
-  c_wb_cancelled_in_d :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    live_read_d && snoop_hit_d ##2 result_corrected);
 
   c_wb_cancelled_in_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -1,7 +1,8 @@
 // Formal harness of the correction pipeline: every stage-M token, whatever
 // the token and snoop streams, leaves stage S exactly three cycles later,
-// with wb_ok cleared exactly when a client write to its address came after
-// its memory access. Formal only: its own registers start from known values.
+// with wb_ok cleared exactly when a client write to its address came in its
+// C or S cycle (the top level puts no read in D in a snoop cycle). Formal
+// only: its own registers start from known values.
 module ns_formal_pipe
   import ns_pkg::*;
 #(
@@ -38,12 +39,12 @@ module ns_formal_pipe
   );
 
   // The harness's own record of the last three stage-M tokens and the last
-  // two write snoops; reset clears the tokens as it clears the pipeline.
+  // write snoop; reset clears the tokens as it clears the pipeline.
   // Until three cycles have passed the pipeline still holds the unknown
   // starting state, so nothing is checked.
   logic   [     AGE_W-1:0] age_q = '0;
   token_t [PIPE_DEPTH-1:0] token_m_past_q;
-  snoop_t [PIPE_DEPTH-2:0] snoop_past_q;
+  snoop_t                  snoop_c_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,23 +63,20 @@ module ns_formal_pipe
   end
 
   always_ff @(posedge clk) begin
-    snoop_past_q <= {snoop_past_q[PIPE_DEPTH-3:0], wrp_all_snoop_m};
+    snoop_c_q <= wrp_all_snoop_m;
   end
 
   token_t expected;
   token_t result;
   logic   overtaken;
 
-  // A client write in the token's D, C or S cycle came after its access.
+  // A client write in the token's C or S cycle (the last cycle's snoop or
+  // this one's) came after its access.
   always_comb begin
-    expected  = token_m_past_q[PIPE_DEPTH-1];
-    result    = pipe_all_result_s.token;
-    overtaken = wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == expected.addr);
-    for (int k = 0; k < int'(PIPE_DEPTH) - 1; k++) begin
-      if (snoop_past_q[k].valid && (snoop_past_q[k].addr == expected.addr)) begin
-        overtaken = 1'b1;
-      end
-    end
+    expected = token_m_past_q[PIPE_DEPTH-1];
+    result = pipe_all_result_s.token;
+    overtaken = (wrp_all_snoop_m.valid && (wrp_all_snoop_m.addr == expected.addr))
+        || (snoop_c_q.valid && (snoop_c_q.addr == expected.addr));
     expected.wb_ok = expected.wb_ok && !overtaken;
   end
 

@@ -152,8 +152,10 @@ class PipeModel:
             self.codeword["S"] = self.codeword["C"]
         if token_d.valid and not token_d.addr_err:
             self.codeword["C"] = mem_rdata
+        # The snoop is compared with stages C and S only: in the snoop cycle stage D never
+        # holds a read (the specification's hazard rule).
         self.token = {"S": self.snooped(token_c, cycle.snoop),
-                      "C": self.snooped(token_d, cycle.snoop),
+                      "C": token_d,
                       "D": cycle.token_m}
 
 
@@ -365,8 +367,10 @@ async def sparse_reads_and_snoops(dut):
 
 
 @cocotb.test()
-async def snoop_clears_wb_ok_in_each_stage(dut):
-    """A write snoop of a read's address while the token is in D, C or S clears its wb_ok."""
+async def snoop_clears_wb_ok_in_c_and_s(dut):
+    """A write snoop of a read's address while the token is in C or S clears its wb_ok; one
+    while it is in D (which the slot order rules out at the top level) leaves it set, as the
+    snoop is compared with stages C and S only."""
     bench = await start(dut, seed=303)
     cleared_results = 0
     addresses = bench.sram.addresses()
@@ -376,7 +380,7 @@ async def snoop_clears_wb_ok_in_each_stage(dut):
             other = bench.rng.choice([candidate for candidate in addresses if candidate != addr])
             token = Token(valid=True, src_scrub=src_scrub, wb_ok=True, addr=addr)
             # Token in M at cycle 0; it is in D at 1, C at 2, S at 3 (its result leaves S at 3).
-            for snoop_addr, cleared in ((addr, True), (other, False)):
+            for snoop_addr, cleared in ((addr, stage != "D"), (other, False)):
                 cycles = [Cycle(token_m=token), Cycle(), Cycle(), Cycle(), Cycle()]
                 cycles[1 + stage_index] = Cycle(snoop=snoop_addr)
                 start_index = len(bench.observed)
@@ -392,8 +396,8 @@ async def snoop_clears_wb_ok_in_each_stage(dut):
     await bench.run([Cycle(token_m=Token(valid=True, wb_ok=True, addr=addr)), Cycle(), Cycle(),
                      Cycle(), Cycle(snoop=addr), Cycle()])
     assert bench.observed[start_index + 3][0].wb_ok
-    assert cleared_results == 6
-    report(bench, "snoop_clears_wb_ok_in_each_stage")
+    assert cleared_results == 4
+    report(bench, "snoop_clears_wb_ok_in_c_and_s")
 
 
 @cocotb.test()

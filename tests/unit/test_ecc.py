@@ -8,7 +8,7 @@ import sim
 WIDTHS = [8, 16, 32, 64]
 DECODER_TESTS = ["decoder_every_single_and_double_error", "decoder_three_or_more_errors",
                  "decoder_every_syndrome"]
-PIPE_TESTS = ["back_to_back_reads", "sparse_reads_and_snoops", "snoop_clears_wb_ok_in_each_stage",
+PIPE_TESTS = ["back_to_back_reads", "sparse_reads_and_snoops", "snoop_clears_wb_ok_in_c_and_s",
               "invalid_snoop_keeps_wb_ok", "reset_mid_pipeline",
               "corr_bit_and_syndrome_every_position"]
 
