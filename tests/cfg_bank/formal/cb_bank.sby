@@ -1,8 +1,7 @@
-# Writes within mask and lanes, no change on an error response, and the
-# lock's key rule (see the specification, "Formal proofs"), at the
-# defaults and at three registers with tables of the proof's own (a
-# register with no writable bit, a sparse mask), each with and without
-# TMR. Run from the repository root.
+# Writes within mask and lanes, no register changed by an access answered
+# with PSLVERR, and the lock's key rule, at the defaults and at three
+# registers with tables of the proof's own (a register with no writable bit,
+# a sparse mask), each with and without TMR. Run from the repository root.
 
 [tasks]
 full_tmr1

@@ -1,10 +1,11 @@
 # Single upsets in the TMR registers of cfg_bank: the script inserts an
 # inverter, selected by the harness input upset_sel, on every replica bit of
 # every ns_tmr_reg of the upset instance (one bit in any cycle), at three
-# registers with tables of the proof's own (see the specification, "Formal
-# proofs"). The script stops unless it inserted one inverter per replica
-# bit: three times the 32 bits of each of the two stored configuration
-# registers, the lock and the interrupt enable. Run from the repository root.
+# registers with tables of the proof's own. No output but the upset reports
+# changes, and each disagreement sets its sticky bit at the next edge. The
+# script stops unless it inserted one inverter per replica bit: three times
+# the 32 bits of each of the two stored configuration registers, the lock
+# and the interrupt enable. Run from the repository root.
 
 [tasks]
 small
