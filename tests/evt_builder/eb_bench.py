@@ -32,8 +32,11 @@ def tmr_registers(params):
     return {
         "u_timestamp.u_time_tmr.replica_q": 44,
         "u_capture.u_valid_tmr.replica_q": num_ch,
-        "u_age_arb.u_age_tmr.replica_q": num_ch * num_ch,
+        # The age matrix without its always-zero diagonal.
+        "u_age_arb.u_age_tmr.replica_q": num_ch * (num_ch - 1),
         "u_age_arb.u_rr_tmr.replica_q": max(1, (num_ch - 1).bit_length()),
+        # The pick register: a valid bit and a channel number.
+        "u_age_arb.u_pick_tmr.replica_q": 1 + max(1, (num_ch - 1).bit_length()),
         "u_packer.u_state_tmr.replica_q": 1 + 1 + 30 + 26 + num_ch.bit_length() + 1,
         "u_packer.u_lost_tmr.replica_q": 32,
         "u_fifo.u_ptr_tmr.replica_q": 2 * count_w,

@@ -134,9 +134,11 @@ class AgeArbiter:
                     self.older[j][i] = False
 
     def matrix_bits(self):
-        """Bit i*NUM_CH + j is older[i][j]."""
-        return sum(1 << (i * self.num_ch + j) for i in range(self.num_ch)
-                   for j in range(self.num_ch) if self.older[i][j])
+        """The stored matrix (specification, "Ordering"): the diagonal, always zero, is not
+        stored, so older[i][j] is bit i*(NUM_CH-1) + j, less one when j > i."""
+        return sum(1 << (i * (self.num_ch - 1) + (j - 1 if j > i else j))
+                   for i in range(self.num_ch) for j in range(self.num_ch)
+                   if i != j and self.older[i][j])
 
 
 class Packer:

@@ -34,7 +34,7 @@ class ArbBench:
         dut.rst_n.value = 1
         await Timer(1, "ns")
         dut.rst_n.value = 0
-        for name in ("cap_arb_valid_c", "cap_arb_load_c", "pack_all_drain_p"):
+        for name in ("hit_strobe", "cap_arb_valid_c", "cap_arb_load_c", "pack_all_drain_p"):
             getattr(dut, name).value = 0
         Clock(dut.clk, 20, unit="ns").start()
         await RisingEdge(dut.clk)
@@ -80,6 +80,9 @@ class ArbBench:
         loads = [ch for ch in load_fn(self, free) if ch in free]
         dut.pack_all_drain_p.value = 0 if drain is None else 1 << drain
         dut.cap_arb_load_c.value = sum(1 << ch for ch in loads)
+        # The capture registers load on a strobe into an empty or drained register: the
+        # strobes the arbiter sees are those loads.
+        dut.hit_strobe.value = sum(1 << ch for ch in loads)
         await FallingEdge(dut.clk)
         if int(dut.arb_ring_tmr_err_q.value):
             self.tmr_err_cycles.add(self.cycle)
@@ -145,35 +148,41 @@ async def test_same_cycle_round_robin(dut):
 
 @cocotb.test()
 async def test_no_candidate_fallback(dut):
-    """A matrix with no candidate among full channels (a cycle of 'older', which takes upsets
-    in two replicas, loaded here in all three): the pick falls back to round robin among all
-    full channels, so the arbiter cannot hang."""
+    """A matrix with no candidate among the full channels but the granted one (a cycle of
+    'older', which takes upsets in two replicas, loaded here in all three): once the granted
+    channel is drained the pick falls back to round robin among all of them, so the arbiter
+    cannot hang."""
     bench = ArbBench(dut, 43)
+    assert NUM_CH >= 4, "needs a granted channel and three more"
     await bench.start()
-    trio = [0, 1, 2]
-    await bench.step(lambda b, free: trio, drain_prob=0.0)
-    for (i, j) in ((0, 1), (1, 2), (2, 0)):
+    quad = [0, 1, 2, 3]
+    await bench.step(lambda b, free: quad, drain_prob=0.0)
+    # Channel 0, granted from the captures of one cycle, stays older than the others, which
+    # form a cycle.
+    for (i, j) in ((0, 1), (0, 2), (0, 3), (1, 2), (2, 3), (3, 1)):
         bench.model.older[i][j] = True
     bits = bench.model.matrix_bits()
     replicas = 3 if TMR_CTRL else 1
-    width = NUM_CH * NUM_CH
+    width = NUM_CH * (NUM_CH - 1)
     await ReadWrite()
     dut.u_age_tmr.replica_q.value = sum(bits << (k * width) for k in range(replicas))
-    assert not bench.model.candidates(bench.valid)
+    rest = [valid and ch != 0 for ch, valid in enumerate(bench.valid)]
+    assert not bench.model.candidates(rest)
     while any(bench.valid):
         await bench.step(lambda b, free: [])
-    assert [ch for _, ch in bench.grants[-3:]] == [0, 1, 2], bench.grants[-3:]
+    assert [ch for _, ch in bench.grants[-4:]] == [0, 1, 2, 3], bench.grants[-4:]
 
 
 @cocotb.test()
 async def test_replica_upsets(dut):
-    """One upset in one replica of every matrix and pointer bit under random traffic: the grant
-    is unchanged and tmr_err rises."""
+    """One upset in one replica of every matrix, pointer and pick-register bit under random
+    traffic: the grant is unchanged and tmr_err rises."""
     bench = ArbBench(dut, 44)
     assert TMR_CTRL, "this test needs TMR_CTRL = 1"
     await bench.start()
-    upsets = [("u_age_tmr", bit) for bit in range(NUM_CH * NUM_CH)]
+    upsets = [("u_age_tmr", bit) for bit in range(NUM_CH * (NUM_CH - 1))]
     upsets += [("u_rr_tmr", bit) for bit in range(max(1, (NUM_CH - 1).bit_length()))]
+    upsets += [("u_pick_tmr", bit) for bit in range(1 + max(1, (NUM_CH - 1).bit_length()))]
     bench.rng.shuffle(upsets)
     for index, (path, bit) in enumerate(upsets):
         bench.upsets[bench.cycle + 2 + 3 * index] = [(path, bench.rng.randrange(3), bit)]

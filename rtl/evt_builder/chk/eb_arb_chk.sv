@@ -17,15 +17,17 @@ module eb_arb_chk
     input logic [    NUM_CH-1:0]             arb_pack_grant_c,
     input logic [CH_FIELD_W-1:0]             arb_pack_channel_c,
     input logic [    NUM_CH-1:0][NUM_CH-1:0] older_q,
-    // The arbiter's own candidates, pick pool, channels of the pool at or
-    // after the pointer, the pointer and the replica disagreements, for the
-    // cover points.
+    // The arbiter's own candidates, pick pool and channels of the pool at or
+    // after the pointer (all for the next pick: among the full channels but
+    // the granted one) and the replica disagreements, for the cover points;
+    // the pointer, checked against the checker's own.
     input logic [    NUM_CH-1:0]             candidate,
     input logic [    NUM_CH-1:0]             pool,
     input logic [    NUM_CH-1:0]             upper,
     input logic [      RR_W-1:0]             rr_q,
     input logic                              age_mismatch,
-    input logic                              rr_mismatch
+    input logic                              rr_mismatch,
+    input logic                              pick_mismatch
 );
 
   longint unsigned                  cycle_q;
@@ -141,12 +143,19 @@ module eb_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) matrix_full_only)
   else $error("eb_arb_chk: age matrix orders a channel that is not full");
 
+  // The pointer is one past the channel of the last drain, wrapping to 0
+  // after the last channel, and 0 out of reset.
+  a_rr_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(rr_q) == rr_ref_q)
+  else $error("eb_arb_chk: round-robin pointer is not one past the last drained channel");
+
   // Cover points: several candidates of one capture cycle (round robin
   // decides), candidates only below the pointer (the pick wraps), the
   // pointer wrapping from the last channel to 0, an older capture below the
   // pointer granted while a younger one at or after it waits (age before
-  // round robin), no candidate among full channels (a matrix only upsets in
-  // two replicas make, loaded by a test), and an upset in each register.
+  // round robin), no candidate among the full channels but the granted one
+  // (a matrix only upsets in two replicas make, loaded by a test), and an
+  // upset in each register.
   logic [NUM_CH-1:0] at_or_after_rr;
 
   always_comb begin
@@ -166,18 +175,21 @@ module eb_arb_chk
 
   c_age_before_rr :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      (cap_arb_valid_c & ~candidate & at_or_after_rr) != '0 &&
+      (cap_arb_valid_c & ~arb_pack_grant_c & at_or_after_rr) != '0 &&
       (arb_pack_grant_c & ~at_or_after_rr) != '0);
 
   c_no_candidate :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      cap_arb_valid_c != '0 && candidate == '0);
+      (cap_arb_valid_c & ~arb_pack_grant_c) != '0 && candidate == '0);
 
   c_upset_age :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) age_mismatch);
 
   c_upset_rr :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) rr_mismatch);
+
+  c_upset_pick :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pick_mismatch);
 
 endmodule
 

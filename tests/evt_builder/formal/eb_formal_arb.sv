@@ -99,8 +99,17 @@ module eb_formal_arb
   a_any_full_only :
   assert property (@(posedge clk) (arb_pack_grant_c & ~cap_arb_valid_c) == '0);
 
+  // The pick register starts anywhere: the grant is present from the second
+  // cycle of the trace on, once it has loaded at one edge.
+  logic edge_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    edge_seen_q <= 1'b1;
+  end
+
   a_any_present :
-  assert property (@(posedge clk) (cap_arb_valid_c == '0) || (arb_pack_grant_c != '0));
+  assert property (@(posedge clk)
+      !edge_seen_q || (cap_arb_valid_c == '0) || (arb_pack_grant_c != '0));
 
   a_any_channel :
   assert property (@(posedge clk) grant_number_ok);
