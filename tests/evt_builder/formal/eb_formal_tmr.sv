@@ -33,9 +33,9 @@ module eb_formal_tmr
   localparam int unsigned NUM_REP = 3;
   localparam int unsigned INDEX_W = $clog2(FIFO_DEPTH);
   localparam int unsigned STATE_W = 3 + EPOCH_W + LOST_W + count_width(NUM_CH);
-  // The TMR registers, in the order of the specification's table, and a
-  // width that holds any of them.
-  localparam int unsigned NUM_REGS = 9;
+  // The TMR registers, in the order of the specification's table with the
+  // pick register last, and a width that holds any of them.
+  localparam int unsigned NUM_REGS = 10;
   localparam int unsigned REG_MAX_W = TS_W + STATE_W + NUM_CH * NUM_CH;
 
   typedef struct packed {
@@ -120,6 +120,7 @@ module eb_formal_tmr
       clean_rep[6][k] = REG_MAX_W'(u_clean.u_fifo.u_ptr_tmr.replica_q[k]);
       clean_rep[7][k] = REG_MAX_W'(u_clean.u_fifo.u_hwm_tmr.replica_q[k]);
       clean_rep[8][k] = REG_MAX_W'(u_clean.u_ring_writer.u_ring_tmr.replica_q[k]);
+      clean_rep[9][k] = REG_MAX_W'(u_clean.u_age_arb.u_pick_tmr.replica_q[k]);
       upset_rep[0][k] = REG_MAX_W'(u_upset.u_timestamp.u_time_tmr.replica_q[k]);
       upset_rep[1][k] = REG_MAX_W'(u_upset.u_capture.u_valid_tmr.replica_q[k]);
       upset_rep[2][k] = REG_MAX_W'(u_upset.u_age_arb.u_age_tmr.replica_q[k]);
@@ -129,6 +130,7 @@ module eb_formal_tmr
       upset_rep[6][k] = REG_MAX_W'(u_upset.u_fifo.u_ptr_tmr.replica_q[k]);
       upset_rep[7][k] = REG_MAX_W'(u_upset.u_fifo.u_hwm_tmr.replica_q[k]);
       upset_rep[8][k] = REG_MAX_W'(u_upset.u_ring_writer.u_ring_tmr.replica_q[k]);
+      upset_rep[9][k] = REG_MAX_W'(u_upset.u_age_arb.u_pick_tmr.replica_q[k]);
     end
   end
 
