@@ -110,6 +110,16 @@ Every output comes from flops through the majority voter (one flop with
 output, so every input change shows at the outputs one cycle later at the
 earliest.
 
+The decode of ``hv_en``, ``readout_en``, ``ctrl_rst_n`` and ``warn`` from
+the 3-bit state is combinational, so in the settling time after a clock edge
+at which several state bits change (WARN to ENTRY_RAMP, for example) an
+output may pulse briefly even when its value does not change. The outputs are
+synchronous to ``clk``: the readout controller and the high-voltage interface
+must sample them with ``clk`` (``ctrl_rst_n`` through the controller's reset
+synchronizer if it drives an asynchronous reset pin), never use them as a
+clock or an asynchronous input directly. ``hv_en`` never pulses high while
+the high-voltage flag is 0, since it is the flag ANDed with the decode.
+
 ===================  =====  ===============  ================================================  ==========
 port                 dir    width            meaning                                           reset
 ===================  =====  ===============  ================================================  ==========
