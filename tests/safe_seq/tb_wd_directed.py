@@ -44,11 +44,6 @@ async def classify(bench, pins):
     return got, state
 
 
-async def recover(bench):
-    """Back to RUN after a fault, by the ordinary route."""
-    await back_to_run(bench)
-
-
 @cocotb.test()
 async def reset_values(dut):
     """From random flop values: every output at its reset value while rst_n is low (strobes and
@@ -159,25 +154,18 @@ async def key_alternation(dut):
     # The recovering kick in WARN was KEY_A: KEY_B now, then A, B, A.
     for expected in (prm.key_b, prm.key_a, prm.key_b, prm.key_a):
         assert model.expected_key == expected
+        count = bench.last["fault_count"]
         await good_kick(bench)
-        await bench.step()
-        expect(bench.last, "good kick", seq_state=ST_RUN, fault_count=bench.last["fault_count"])
-    for name, key, at in (("repeated key", prm.key_a, open_k), ("stray key", STRAY_KEYS[1],
-                                                                 open_k),
-                          ("exit key", prm.exit_key, open_k), ("wrong key early", prm.key_a,
-                                                               0)):
-        await back_to_run(bench)
-        if model.segment_cycle:
-            await good_kick(bench)
-        if name != "repeated key":
-            key = prm.key_b if model.key_sel == 0 else prm.key_a
-            key = {"stray key": STRAY_KEYS[1], "exit key": prm.exit_key}.get(name, key)
-        else:
-            key = prm.key_b if model.key_sel == 0 else prm.key_a   # the key just used
+        got = await bench.step()
+        expect(got, "good kick", seq_state=ST_RUN, fault_count=count)
+    # The other kick key is the one used last: kicking with it repeats the key.
+    for name, at in (("repeated key", open_k), ("stray key", open_k), ("exit key", open_k),
+                     ("wrong key early", 0)):
+        await fresh_run(bench)
+        repeated = prm.key_b if model.key_sel == 0 else prm.key_a
+        key = {"stray key": STRAY_KEYS[1], "exit key": prm.exit_key}.get(name, repeated)
         expected_before = model.expected_key
         assert key != expected_before
-        if at < model.segment_cycle:
-            await fresh_run(bench)
         await idle_until_k(bench, at)
         got, _ = await classify(bench, kick(key))
         expect(got, name, last_cause=CAUSE_WD_KEY, cause_seen=1 << SEEN_KEY)
@@ -274,7 +262,6 @@ async def several_faults_one_cycle(dut):
         elif kind == 2:
             pins.update(kick(STRAY_KEYS[0]))           # wrong key
         seen_faults = faults & enables
-        count_before = model.count
         got, _ = await classify(bench, pins)
         seen = (seen_faults << SEEN_FAULT_BASE) | (int(bool(pins["safe_req"])) << SEEN_SW_REQ)
         seen |= {1: 1 << SEEN_EARLY, 2: 1 << SEEN_KEY}.get(kind, 0)
@@ -284,7 +271,6 @@ async def several_faults_one_cycle(dut):
             code = {1: CAUSE_WD_EARLY, 2: CAUSE_WD_KEY}.get(kind, CAUSE_SW_REQ if
                                                          pins["safe_req"] else CAUSE_NONE)
         where = f"trial {trial}: faults {faults:#x} enables {enables:#x} pins {pins}"
-        del count_before
         expect(got, where, cause_seen=seen, first_cause=code, last_cause=code,
                fault_count=int(seen != 0))
         if seen and got["seq_state"] == ST_WARN:
@@ -322,10 +308,10 @@ async def safe_request(dut):
         await bench.step(kick(model.expected_key))
         expect(await bench.step(), "kick after a request in WARN", seq_state=ST_WARN,
                last_cause=CAUSE_SW_REQ)
-    await bench.run_until(lambda got: got["seq_state"] == ST_ENTRY_RAMP, limit=wait_limit(bench),
-                          what="ENTRY_RAMP") if model.state != ST_RUN else None
     if model.state == ST_RUN:
         await bench.step(dict(safe_req=1))
+    else:
+        await until_state(bench, (ST_ENTRY_RAMP,))
     for state in (ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_SAFE):
         await bench.run_until(lambda got, s=state: got["seq_state"] == s,
                               limit=wait_limit(bench), what=STATE_NAMES[state])

@@ -60,7 +60,6 @@ async def illegal_state_every_state(dut):
         for code in (6, 7):
             await fresh_run(bench)
             await enter(bench, state)
-            count = model.count
             repeat = model.repeat
             bench.load_at(bench.cycle + 1, STATE, code)
             got = await bench.step(dict(kick(model.expected_key), fault_in=prm.fault_mask,
@@ -71,7 +70,6 @@ async def illegal_state_every_state(dut):
             expect(got, where + ", next cycle", seq_state=ST_ENTRY_RAMP, hv_en=0,
                    last_cause=CAUSE_SEQ_ILLEGAL, first_cause=CAUSE_SEQ_ILLEGAL,
                    cause_seen=1 << SEEN_ILLEGAL, fault_count=1, repeat_count=repeat)
-            del count
             await until_state(bench, (ST_ENTRY_RESET,))
             await until_state(bench, (ST_SAFE, ST_LATCHED))
             final = ST_LATCHED if repeat >= prm.repeat_limit else ST_SAFE

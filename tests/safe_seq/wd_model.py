@@ -3,7 +3,7 @@ window, the fault causes and their priority, the sequencer with its repeat count
 and non-recoverable flags, the cause registers and reset. Every output in every cycle.
 """
 
-from dataclasses import dataclass, fields
+from dataclasses import dataclass
 
 KEY_W = 16
 KEY_MASK = (1 << KEY_W) - 1
@@ -22,7 +22,6 @@ STATE_NAMES = {ST_RUN: "RUN", ST_WARN: "WARN", ST_ENTRY_RAMP: "ENTRY_RAMP",
                ST_ENTRY_RESET: "ENTRY_RESET", ST_SAFE: "SAFE", ST_LATCHED: "LATCHED",
                6: "ILLEGAL6", 7: "ILLEGAL7"}
 WATCHED_STATES = (ST_RUN, ST_WARN)
-TIMED_STATES = (ST_WARN, ST_ENTRY_RAMP, ST_ENTRY_RESET)
 
 # Cause codes and cause_seen bit positions (specification, "Fault inputs and causes").
 CAUSE_NONE = 0
@@ -46,10 +45,6 @@ DEFAULT_KEYS = dict(key_a=0x5AA5, key_b=0xA55A, exit_key=0x3C96, hv_key=0x96C3,
 INPUT_NAMES = ("rst_n", "kick", "kick_key", "win_open_ticks", "timeout_ticks", "fault_in",
                "fault_en", "fault_fatal", "safe_req", "warn_ticks", "ramp_ticks", "reset_ticks",
                "cmd_key", "cmd_exit", "cmd_hv_on", "cmd_ground", "cause_clr")
-STROBE_NAMES = ("kick", "kick_key", "fault_in", "safe_req", "cmd_key", "cmd_exit", "cmd_hv_on",
-                "cmd_ground", "cause_clr")
-CONFIG_NAMES = ("win_open_ticks", "timeout_ticks", "fault_en", "fault_fatal", "warn_ticks",
-                "ramp_ticks", "reset_ticks")
 OUTPUT_NAMES = ("hv_en", "readout_en", "ctrl_rst_n", "warn", "seq_state", "repeat_count",
                 "first_cause", "last_cause", "cause_seen", "fault_count")
 # Outputs an upset of one replica may change: none (the block has no disagreement output).
@@ -422,7 +417,3 @@ class SafeSeqModel:
         self.first, self.last, self.seen, self.count = first, last, seen, count
         self.info = info
         return out
-
-
-def input_fields():
-    return [item.name for item in fields(Inputs)]

@@ -2,8 +2,7 @@
 routes that take the block into each sequencer state, and random kick, fault and command
 traffic. Timing decisions read the model's state (where a segment is), never the design's."""
 
-from safe_seq.wd_model import (KEY_MASK, ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_LATCHED, ST_RUN,
-                               ST_SAFE, ST_WARN, STATE_NAMES)
+from safe_seq.wd_model import KEY_MASK, ST_LATCHED, ST_RUN, ST_SAFE, ST_WARN, STATE_NAMES
 
 # A key that is none of the block's keys, nor 0 or all ones.
 STRAY_KEYS = (0x0001, 0x1234, 0xFFFE, 0x8000)
