@@ -19,6 +19,10 @@ STATE = "u_seq.u_state_tmr"
 STEP = "u_seq.u_step_tmr"
 HV = "u_seq.u_hv_tmr"
 COUNT = "u_cause.u_count_tmr"
+FIRST = "u_cause.u_first_tmr"
+LAST = "u_cause.u_last_tmr"
+SEEN = "u_cause.u_seen_tmr"
+KEY = "u_window.u_key_tmr"
 
 
 async def new_bench(dut, seed, **config):
@@ -197,4 +201,63 @@ async def trip_count_jump(dut):
     await bench.run(2)
     got = await plant(bench, COUNT, 2)
     expect(got, "count planted", fault_count=2)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_latched_entered(dut):
+    """LATCHED planted in the cycle in which ENTRY_RESET, below the repeat limit, gives SAFE:
+    latched without reaching the limit."""
+    bench = await new_bench(dut, SEED + 9)
+    await enter(bench, ST_ENTRY_RESET)
+    await until_state(bench, (ST_SAFE,))
+    assert bench.model.repeat < bench.params.repeat_limit
+    got = await plant(bench, STATE, ST_LATCHED)
+    expect(got, "LATCHED planted after ENTRY_RESET", seq_state=ST_LATCHED, ctrl_rst_n=0)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_first_cause(dut):
+    """The first cause planted over a recorded one, without a clear."""
+    bench = await new_bench(dut, SEED + 10)
+    await bench.step(dict(safe_req=1))
+    await bench.step()
+    got = await plant(bench, FIRST, CAUSE_SEQ_ILLEGAL)
+    expect(got, "first cause planted", first_cause=CAUSE_SEQ_ILLEGAL)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_last_cause(dut):
+    """The last cause planted without an event."""
+    bench = await new_bench(dut, SEED + 11)
+    await bench.run(2)
+    got = await plant(bench, LAST, CAUSE_SEQ_ILLEGAL)
+    expect(got, "last cause planted", last_cause=CAUSE_SEQ_ILLEGAL)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_seen_cleared(dut):
+    """A recorded cause_seen bit planted clear, without a clear."""
+    bench = await new_bench(dut, SEED + 12)
+    await bench.step(dict(safe_req=1))
+    await bench.step()
+    got = await plant(bench, SEEN, 0)
+    expect(got, "cause_seen planted clear", cause_seen=0)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_upset_twice(dut):
+    """One register upset in two consecutive cycles, in different replicas: the disagreement
+    lasts over an edge (the bench's upsets never do this; with TMR no output changes)."""
+    bench = await new_bench(dut, SEED + 13)
+    prm = bench.params
+    await bench.run(2)
+    bench.upset_next(KEY, 0, 0)
+    await bench.step()
+    bench.upset_next(KEY, prm.num_rep - 1, 0)
+    await bench.step()
     await bench.run(3)

@@ -96,6 +96,11 @@ TRIPS = {
     "trip_reset_short": "u_wd_formal_props_chk.a_ctrl_rst_time",
     "trip_hv_without_command": "u_wd_top_chk.a_hv_rise",
     "trip_count_jump": "u_wd_top_chk.a_count_step",
+    "trip_latched_entered": "u_wd_top_chk.a_latched_entry",
+    "trip_first_cause": "u_wd_top_chk.a_first_cause",
+    "trip_last_cause": "u_wd_top_chk.a_last_cause",
+    "trip_seen_cleared": "u_wd_top_chk.a_seen_fall",
+    "trip_upset_twice": "u_wd_tmr_chk.gen_tmr.a_upset_healed",
 }
 
 
