@@ -106,19 +106,17 @@ Ports
 =====
 
 Every output comes from flops through the majority voter (one flop with
-``TMR_CTRL`` = 0) and a small decode; no path runs from an input to an
-output, so every input change shows at the outputs one cycle later at the
-earliest.
+``TMR_CTRL`` = 0); no path runs from an input to an output, so every input
+change shows at the outputs one cycle later at the earliest.
 
-The decode of ``hv_en``, ``readout_en``, ``ctrl_rst_n`` and ``warn`` from
-the 3-bit state is combinational, so in the settling time after a clock edge
-at which several state bits change (WARN to ENTRY_RAMP, for example) an
-output may pulse briefly even when its value does not change. The outputs are
-synchronous to ``clk``: the readout controller and the high-voltage interface
-must sample them with ``clk`` (``ctrl_rst_n`` through the controller's reset
-synchronizer if it drives an asynchronous reset pin), never use them as a
-clock or an asynchronous input directly. ``hv_en`` never pulses high while
-the high-voltage flag is 0, since it is the flag ANDed with the decode.
+``hv_en``, ``readout_en``, ``ctrl_rst_n`` and ``warn`` are one flop each
+(``u_seq.u_out_tmr``), loaded at every edge with the decode of the next
+state, so that they change exactly when the state does and have no logic
+after the voter: a majority of three flops that switch together switches
+once, so the outputs do not glitch and may drive the high-voltage interface
+and the controller's reset directly. ``seq_state``, ``repeat_count`` and the
+cause outputs are voted register values (several bits, to be sampled with
+``clk``).
 
 ===================  =====  ===============  ================================================  ==========
 port                 dir    width            meaning                                           reset
@@ -415,15 +413,22 @@ Rules beside the table:
   cycle c gives SAFE in c+1 (``ctrl_rst_n`` rises in c+1). SAFE is never
   left otherwise, except by reset.
 * **Illegal state.** A state of 6 or 7 in cycle c (only possible when two or
-  three replicas are upset together, or with ``TMR_CTRL`` = 0) drives the
-  outputs of ``ST_ENTRY_RAMP`` in cycle c (see the output table), is a fault
-  event with ``CAUSE_SEQ_ILLEGAL`` at the edge ending c, and gives
-  ``ST_ENTRY_RAMP`` with a new segment in c+1; SAFE_ENTRY then runs its
-  full sequence. From LATCHED (repeat count at its limit) it ends in
-  LATCHED again.
+  three replicas are upset together, or with ``TMR_CTRL`` = 0) leaves the
+  outputs in cycle c as the output register holds them (those of the state
+  the block was in before; no next state is ever illegal), is a fault event
+  with ``CAUSE_SEQ_ILLEGAL`` at the edge ending c, and gives
+  ``ST_ENTRY_RAMP`` with a new segment and its outputs in c+1: ``hv_en``
+  falls in c+1 at the latest, one cycle later than from a legal state.
+  SAFE_ENTRY then runs its full sequence. From LATCHED (repeat count at its
+  limit) it ends in LATCHED again.
 
-Outputs, decoded from the voted state and the ``hv_on`` flag in the same
-cycle:
+Outputs, by state: the output register loads these values at the edge that
+enters the state, so they hold in every cycle of it (the ``hv_on`` column
+is the flag's value in the same cycle). A state planted by several upsets
+at once shows the outputs of the state before it until the next edge;
+likewise two replicas of the output register upset in the same cycle give
+wrong outputs for that cycle only, since the register reloads from the
+state at every edge at which the decode differs from it:
 
 ==================  ==========  ==============  ==============  ==========
 state               ``hv_en``   ``readout_en``  ``ctrl_rst_n``  ``warn``
@@ -434,7 +439,6 @@ state               ``hv_en``   ``readout_en``  ``ctrl_rst_n``  ``warn``
 ``ST_ENTRY_RESET``  0           0               0               0
 ``ST_SAFE``         0           0               1               0
 ``ST_LATCHED``      0           0               0               0
-illegal (6, 7)      0           1               1               0
 ==================  ==========  ==============  ==============  ==========
 
 ``seq_state`` is the voted state itself, illegal codes included.
@@ -514,6 +518,7 @@ step tick counter           wd_seq          ``u_step_tmr``      ``TIME_W``      
 repeat count                wd_seq          ``u_repeat_tmr``    ``REPEAT_W``        0
 high-voltage flag           wd_seq          ``u_hv_tmr``        1                   0
 non-recoverable flag        wd_seq          ``u_fatal_tmr``     1                   0
+outputs                     wd_seq          ``u_out_tmr``       4 (``seq_out_t``)   ``SEQ_OUT_RESET``
 first cause                 wd_cause        ``u_first_tmr``     5                   0
 last cause                  wd_cause        ``u_last_tmr``      5                   0
 causes seen                 wd_cause        ``u_seen_tmr``      ``NUM_CAUSE``       0
@@ -524,7 +529,10 @@ Instance paths from the top: ``u_prescaler.gen_count.u_presc_tmr`` (absent
 with ``PRESCALE`` = 1), ``u_window.u_ticks_tmr``, ``u_window.u_key_tmr``,
 ``u_seq.u_state_tmr`` and so on, ``u_cause.u_first_tmr`` and so on. In each,
 the replicas are ``replica_q[NUM_REP-1:0][WIDTH-1:0]``, writable from the
-simulator: replica i is bits ``i*WIDTH +: WIDTH``.
+simulator: replica i is bits ``i*WIDTH +: WIDTH``. ``seq_out_t`` (``wd_pkg``)
+is ``{hv_en, readout_en, ctrl_rst_n, warn}``, ``hv_en`` in bit 3;
+``SEQ_OUT_RESET`` is ``4'b0110``, the outputs of RUN with the high voltage
+off.
 
 **One upset.** A single replica flipped in any bit of any of these registers,
 in any state and cycle, changes no output in any cycle: the outputs use
@@ -574,7 +582,7 @@ wd_window       window tick counter and expected key in ``ns_tmr_reg``; kick
 wd_fault_in     combinational: enables, classes, software request, watched
                 states, cause vector, priority encoder, event and fatal flags
 wd_seq          state, step timer, repeat count, HV flag and fatal flag in
-                ``ns_tmr_reg``; commands; restarts; output decode
+                ``ns_tmr_reg``; commands; restarts; output register
 wd_cause        first and last cause, causes seen, saturating counter, clear
 safe_seq        top, wiring and parameter checks only
 ==============  ================================================================
@@ -679,7 +687,10 @@ only after a correct ground command; ``fault_count`` steps by at most one
 per cycle, holds at its maximum, goes to 0 or 1 after ``cause_clr``;
 ``first_cause`` changes only from 0 or after ``cause_clr``; ``cause_seen``
 bits fall only after ``cause_clr``; with ``TMR_CTRL`` = 1 no
-``mismatch`` lasts two cycles without a new upset.
+``mismatch`` lasts two cycles without a new upset; the four registered
+outputs equal the output table's row of the voted state (and ``hv_on``) in
+every cycle. A state planted into all replicas breaks the last rule, and
+those above that name the state, in its own cycle only.
 
 Implementation
 ==============

@@ -78,4 +78,20 @@ package wd_pkg;
     logic early;
   } wd_cause_t;
 
+  // The sequencer's outputs, registered together.
+  typedef struct packed {
+    logic hv_en;
+    logic readout_en;
+    logic ctrl_rst_n;
+    logic warn;
+  } seq_out_t;
+
+  // Outputs of ST_RUN with the high voltage off: the reset value.
+  localparam seq_out_t SEQ_OUT_RESET = '{
+      hv_en: 1'b0,
+      readout_en: 1'b1,
+      ctrl_rst_n: 1'b1,
+      warn: 1'b0
+  };
+
 endpackage

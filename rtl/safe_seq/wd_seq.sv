@@ -1,7 +1,7 @@
 // Safe-mode sequencer of safe_seq: RUN, WARN, the SAFE_ENTRY steps, SAFE and
-// LATCHED; step timer, repeat count, high-voltage flag and non-recoverable
-// flag, all in ns_tmr_reg; the keyed commands, the segment restarts and the
-// output decode.
+// LATCHED; step timer, repeat count, high-voltage flag, non-recoverable flag
+// and the outputs, all in ns_tmr_reg; the keyed commands and the segment
+// restarts.
 module wd_seq
   import wd_pkg::*;
   import ns_tmr_pkg::*;
@@ -284,41 +284,72 @@ module wd_seq
       .mismatch(fatal_mismatch)
   );
 
-  // Outputs from the voted state; an illegal state drives those of
-  // ST_ENTRY_RAMP, so the readout stays on while the high voltage ramps down.
+  // Outputs from flops: the decode of the next state and high-voltage flag
+  // is loaded at the edge at which they take effect, so every output edge
+  // keeps its cycle and each output is a voted flop with no logic after the
+  // voter. No next state is illegal; the default arm is ST_ENTRY_RAMP's.
+  seq_out_t               out_q;
+  seq_out_t               out_next;
+  logic     [NUM_REP-1:0] out_en_rep;
+  seq_out_t [NUM_REP-1:0] out_d_rep;
+  /* verilator lint_off UNUSEDSIGNAL */  // one next value serves all replicas, so only voter 0 is read
+  seq_out_t [NUM_REP-1:0] out_q_rep;
+  logic                   out_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
+    out_next = SEQ_OUT_RESET;
+    case (state_next)
+      ST_RUN: begin
+        out_next.hv_en = hv_on_next;
+      end
+      ST_WARN: begin
+        out_next.hv_en = hv_on_next;
+        out_next.warn  = 1'b1;
+      end
+      ST_ENTRY_RESET: begin
+        out_next.readout_en = 1'b0;
+        out_next.ctrl_rst_n = 1'b0;
+      end
+      ST_SAFE: begin
+        out_next.readout_en = 1'b0;
+      end
+      ST_LATCHED: begin
+        out_next.readout_en = 1'b0;
+        out_next.ctrl_rst_n = 1'b0;
+      end
+      default: begin
+        // ST_ENTRY_RAMP: high voltage off, readout on, controller released.
+      end
+    endcase
+    out_en_rep = {NUM_REP{out_next != out_q}};
+    out_d_rep  = {NUM_REP{out_next}};
+  end
+
+  ns_tmr_reg #(
+      .WIDTH      ($bits(seq_out_t)),
+      .TMR_CTRL   (TMR_CTRL),
+      .RESET_VALUE(SEQ_OUT_RESET)
+  ) u_out_tmr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en_rep  (out_en_rep),
+      .d_rep   (out_d_rep),
+      .q_rep   (out_q_rep),
+      .mismatch(out_mismatch)
+  );
+
+  always_comb begin
+    out_q             = out_q_rep[0];
     seq_all_run_q     = run;
     seq_all_warn_q    = warning;
     seq_flt_illegal_q = (state_q > ST_LATCHED);
     seq_state         = state_q;
     repeat_count      = repeat_q;
-    hv_en             = 1'b0;
-    readout_en        = 1'b1;
-    ctrl_rst_n        = 1'b1;
-    warn              = 1'b0;
-    case (state_q)
-      ST_RUN: begin
-        hv_en = hv_on_q;
-      end
-      ST_WARN: begin
-        hv_en = hv_on_q;
-        warn  = 1'b1;
-      end
-      ST_ENTRY_RESET: begin
-        readout_en = 1'b0;
-        ctrl_rst_n = 1'b0;
-      end
-      ST_SAFE: begin
-        readout_en = 1'b0;
-      end
-      ST_LATCHED: begin
-        readout_en = 1'b0;
-        ctrl_rst_n = 1'b0;
-      end
-      default: begin
-        // ST_ENTRY_RAMP and the illegal codes.
-      end
-    endcase
+    hv_en             = out_q.hv_en;
+    readout_en        = out_q.readout_en;
+    ctrl_rst_n        = out_q.ctrl_rst_n;
+    warn              = out_q.warn;
   end
 
 endmodule
