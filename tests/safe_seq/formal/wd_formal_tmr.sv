@@ -42,9 +42,9 @@ module wd_formal_tmr
 
   localparam int unsigned TMR_CTRL = 1;
   localparam int unsigned NUM_REP = 3;
-  // The TMR registers, in the order of the specification's table, and a
-  // width that holds any of them.
-  localparam int unsigned NUM_REGS = 12;
+  // The TMR registers, in the order of the specification's table but for the
+  // output register, which comes last, and a width that holds any of them.
+  localparam int unsigned NUM_REGS = 13;
   localparam int unsigned REG_MAX_W = 24;
 
   typedef struct packed {
@@ -174,6 +174,7 @@ module wd_formal_tmr
       clean_rep[9][k]  = REG_MAX_W'(u_clean.u_cause.u_last_tmr.replica_q[k]);
       clean_rep[10][k] = REG_MAX_W'(u_clean.u_cause.u_seen_tmr.replica_q[k]);
       clean_rep[11][k] = REG_MAX_W'(u_clean.u_cause.u_count_tmr.replica_q[k]);
+      clean_rep[12][k] = REG_MAX_W'(u_clean.u_seq.u_out_tmr.replica_q[k]);
       upset_rep[1][k]  = REG_MAX_W'(u_upset.u_window.u_ticks_tmr.replica_q[k]);
       upset_rep[2][k]  = REG_MAX_W'(u_upset.u_window.u_key_tmr.replica_q[k]);
       upset_rep[3][k]  = REG_MAX_W'(u_upset.u_seq.u_state_tmr.replica_q[k]);
@@ -185,6 +186,7 @@ module wd_formal_tmr
       upset_rep[9][k]  = REG_MAX_W'(u_upset.u_cause.u_last_tmr.replica_q[k]);
       upset_rep[10][k] = REG_MAX_W'(u_upset.u_cause.u_seen_tmr.replica_q[k]);
       upset_rep[11][k] = REG_MAX_W'(u_upset.u_cause.u_count_tmr.replica_q[k]);
+      upset_rep[12][k] = REG_MAX_W'(u_upset.u_seq.u_out_tmr.replica_q[k]);
     end
   end
 

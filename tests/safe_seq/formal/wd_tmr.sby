@@ -5,7 +5,7 @@
 # (PRESCALE 3, TIME_W 3, two fault inputs, REPEAT_LIMIT 2, COUNT_W 3) and
 # at PRESCALE 1, which has no prescaler register. The script stops unless
 # it inserted one inverter per replica bit: three times the bits of the TMR
-# registers (36 bits, 34 at PRESCALE 1). Run from the repository root.
+# registers (40 bits, 38 at PRESCALE 1). Run from the repository root.
 
 [tasks]
 p3
@@ -26,8 +26,8 @@ prep -top wd_formal_tmr
 flatten
 mutate -list 1000000 -mode inv -port Q -ctrl upset_sel 7 1 -o upset_bits.ys c:*u_upset*replica_q*
 script upset_bits.ys
-p3: select -assert-count 108 w:upset_sel %co1 t:$eq %i
-p1: select -assert-count 102 w:upset_sel %co1 t:$eq %i
+p3: select -assert-count 120 w:upset_sel %co1 t:$eq %i
+p1: select -assert-count 114 w:upset_sel %co1 t:$eq %i
 
 [files]
 rtl rtl
