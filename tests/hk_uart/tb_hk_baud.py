@@ -1,8 +1,11 @@
 """hk_uart bit timing at 50 MHz: one frame at each of 9,600, 57,600, 115,200 and 230,400 baud
-with the specification's divisors, decoded by the receiver model; the rate it measures over the
+(or those of them the pytest file names for this build) with the specification's divisors, decoded by the receiver model; the rate it measures over the
 frame within 0.5 % of nominal, and every bit between two transitions I or I + 1 cycles long, a
 jitter of at most one cycle. The bench compares every output in every cycle (skipping the quiet
 middle of each bit, where an edge monitor shows that nothing changed)."""
+
+import json
+import os
 
 import cocotb
 
@@ -12,6 +15,11 @@ SEED = 31
 RATE_TOLERANCE = 0.005
 JITTER_CYCLES = 1
 BAUD_RATES = (9_600, 57_600, 115_200, 230_400)
+
+
+def baud_rates_of_run():
+    """The rates this run measures, as the pytest file chose them (all by default)."""
+    return json.loads(os.environ.get("NS_HK_BAUD_RATES", json.dumps(BAUD_RATES)))
 
 
 def divisor(baud):
@@ -25,7 +33,7 @@ async def baud_rates(dut):
     prm = bench.prm
     # Alternating bits in the housekeeping words put a transition at every bit boundary.
     bench.hk = [0x5555] * prm.num_hk
-    for baud in BAUD_RATES:
+    for baud in baud_rates_of_run():
         div = divisor(baud)
         bench.baud_div = div
         frame, _, words, receiver = await bench.frame()
@@ -43,5 +51,6 @@ async def baud_rates(dut):
                       jitter)
         assert abs(error) < RATE_TOLERANCE, f"{baud} baud: {100 * error:+.4f} %"
         assert jitter <= JITTER_CYCLES, f"{baud} baud: bit lengths {min(lengths)}..{max(lengths)}"
-        assert len(lengths) > prm.frame_bits // 3
+        # Each 0x55 byte has a transition at every bit boundary of its character.
+        assert len(lengths) >= 9 * 2 * prm.num_hk
     dut._log.info("baud rates: %d cycles compared, %d skipped", bench.compared, bench.skipped)

@@ -22,8 +22,8 @@ async def new_bench(dut, seed=SEED, baud_div=32):
 
 @cocotb.test()
 async def full_frame(dut):
-    """From random flop values through reset: one frame at the defaults' layout, decoded by the
-    receiver: sync, counter 0, length, the words driven, the pulses counted, the CRC."""
+    """Through reset: one frame, decoded by the receiver: sync, counter 0, the length byte, the
+    words driven, no pulses or overruns, the CRC of bytes 2 to LAST_BYTE - 2."""
     bench = await new_bench(dut)
     prm = bench.prm
     bench.hk = [bench.rng.getrandbits(16) for _ in range(prm.num_hk)]
@@ -105,8 +105,8 @@ async def overruns_counted(dut):
     bench.triggers.add(bench.cycle + 5)
     frames = await run_frames(bench, 1)
     assert frames[0][2][-1] == len(during)
-    # Saturation: 170 cycles a bit, a frame of more than 65,535 cycles.
-    slow = 16 * 170
+    # Saturation: bits long enough for a frame of more than 65,535 cycles.
+    slow = 16 * ((0xFFFF + 20) // prm.frame_bits + 1)
     assert frame_cycles(bench, slow) > 0xFFFF + 10
     bench.baud_div = slow
     bench.trigger_source = lambda cycle: 1
@@ -205,7 +205,7 @@ async def period_changes(dut):
     """A period at or below the count ticks at once; period 0 stops the ticks and clears the
     counter; period 1 ticks in every cycle, so frames follow each other back to back."""
     bench = await new_bench(dut, baud_div=32)
-    bench.period = 5000
+    bench.period = min(4000, bench.prm.period_mask)
     await bench.run(300)
     assert not bench.model.busy
     bench.period = 200
@@ -245,3 +245,24 @@ async def frames_at_every_parity_build(dut):
         bench.hk = [bench.rng.getrandbits(16) for _ in range(prm.num_hk)]
         await bench.frame()
     assert len(bench.scoreboard.frames) == 3
+
+
+@cocotb.test()
+async def slowest_divisor(dut):
+    """The largest divisor, 0xFFFFF (65,535.9375 cycles a bit, 763 baud): byte 0 = 0xEB sends
+    start 0, then 1, 1, 0: the start bit lasts 65,535 cycles, bits 1 and 2 65,536 each (the
+    fraction carries), as T0 + floor(n D / 16) gives; then a reset ends the frame. The model is
+    compared in every cycle, the quiet middle of each bit skipped."""
+    bench = await new_bench(dut, baud_div=0xFFFFF)
+    bench.triggers.add(bench.cycle + 1)
+    await bench.step()
+    start = bench.cycle
+    await bench.step()
+    frame = bench.scoreboard.current
+    while len(frame.line) < 3:
+        if not await bench.skip_quiet(1 << 20):
+            await bench.step()
+    edges = [cycle for cycle, _ in frame.line]
+    assert edges == [start + 1, start + 1 + 65_535, start + 1 + 196_607], edges
+    await bench.reset(2)
+    await bench.run(5)

@@ -81,7 +81,9 @@ async def single_upset_every_bit(dut):
     dut._log.info("%d single-replica upsets, %d flagged on tmr_err, %d frames decoded, "
                   "%d cycles compared with the upset-free model", len(targets), flagged,
                   frames, bench.compared)
-    assert flagged == len(targets) and frames >= 4
+    # Frames follow each other every frame_cycles + 3 cycles; the last one may be cut short.
+    assert flagged == len(targets)
+    assert frames >= bench.compared // (prm.frame_cycles(bench.baud_div) + 3) - 1 >= 1
 
 
 @cocotb.test()

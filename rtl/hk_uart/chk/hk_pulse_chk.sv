@@ -30,14 +30,15 @@ module hk_pulse_chk
   logic                              go_prev_q;
   logic                              live_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pulses_q   <= '0;
-      sampled_q  <= '0;
-      lost_q     <= '0;
-      interval_q <= '0;
-    end else begin
-      for (int i = 0; i < int'(NUM_PULSE); i++) begin
+  // Per input, as the counters are: one process each.
+  for (genvar i = 0; i < NUM_PULSE; i++) begin : gen_tally
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pulses_q[i]   <= '0;
+        sampled_q[i]  <= '0;
+        lost_q[i]     <= 1'b0;
+        interval_q[i] <= '0;
+      end else begin
         pulses_q[i] <= pulses_q[i] + TALLY_W'(pulse_in[i]);
         if (start_all_go_c) begin
           sampled_q[i]  <= sampled_q[i] + TALLY_W'(count_q[i]);
