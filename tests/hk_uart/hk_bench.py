@@ -427,13 +427,17 @@ class Bench:
             handle.value = value
             landed.append((handle, value))
         self.model.upset(upsets)
+        # One write per register: several upsets of one register in a cycle add up.
+        data_flips = {}
         for name, index, bit in data_upsets:
-            handle = self.data_handle(name)
             width = {"count": self.prm.cnt_w, "sample": self.prm.cnt_w, "tmr_err": 1}.get(name, 16)
-            value = int(handle.value) ^ (1 << (index * width + bit))
+            data_flips[name] = data_flips.get(name, 0) ^ (1 << (index * width + bit))
+            self.model.flip_data(name, index, bit)
+        for name, mask in data_flips.items():
+            handle = self.data_handle(name)
+            value = int(handle.value) ^ mask
             handle.value = value
             landed.append((handle, value))
-            self.model.flip_data(name, index, bit)
         return landed
 
     def score(self, inputs, got):

@@ -180,3 +180,55 @@ async def unprotected_upsets(dut):
     # The tmr_err flop: high for one cycle (the model predicts it cycle by cycle).
     bench.data_upset_at(bench.cycle + 2, DATA_TMR_ERR, 0, 0)
     await bench.run(4)
+
+
+@cocotb.test()
+async def random_state_recovers(dut):
+    """Every register written with random values (each replica on its own, so the voted state is
+    random too), the divisor and bit counter kept small so that a frame in flight ends soon:
+    the model follows the design from that state in every cycle until the block is idle, with
+    no reset; then a frame from the state reached decodes correctly. Twenty rounds."""
+    bench = Bench(dut, SEED + 5)
+    bench.baud_div = 40
+    await bench.start()
+    prm = bench.prm
+    rng = bench.rng
+    board = bench.scoreboard
+    small_baud = (1 << 12) - 1                   # frac_acc, bit_left[7:0]
+    small_div = ((1 << 7) - 1) << (4 + 16)        # div[6:0]
+    for _ in range(20):
+        board.enabled = False
+        for reg in TMR_REGS:
+            width = prm.reg_width(reg)
+            for replica in range(prm.num_rep):
+                value = rng.getrandbits(width)
+                if reg == "baud":
+                    value &= small_baud | small_div
+                    value |= 2 << (4 + 16 + 4)  # a divisor of at least two cycles a bit
+                for bit in range(width):
+                    if (value ^ int(bench.model.packed(reg))) >> bit & 1:
+                        bench.upset_next(reg, replica, bit)
+        for name, count, width in ((DATA_SNAPSHOT, prm.num_hk, 16), (DATA_COUNT, prm.num_pulse,
+                                   prm.cnt_w), (DATA_SAMPLE, prm.num_pulse, prm.cnt_w),
+                                   (DATA_OVR_COUNT, 1, 16), (DATA_OVR_SAMPLE, 1, 16),
+                                   (DATA_CRC, 1, 16)):
+            for index in range(count):
+                for bit in range(width):
+                    if rng.getrandbits(1):
+                        bench.data_upset_at(bench.cycle + 1, name, index, bit)
+        await bench.step()
+        for _ in range(20_000):
+            if not bench.model.busy and not bench.model.illegal_state:
+                break
+            await bench.step()
+        assert not bench.model.busy, "no recovery to idle"
+        await bench.run(3)
+        # The scoreboard takes the state reached as its start: frames since reset, counts.
+        board.reset()
+        board.completed = bench.model.fcnt
+        board.pulses = list(bench.model.count)
+        board.overruns = bench.model.ovr_count
+        board.period_count = bench.model.period_cnt
+        board.enabled = True
+        bench.hk = [rng.getrandbits(16) for _ in range(prm.num_hk)]
+        await bench.frame()

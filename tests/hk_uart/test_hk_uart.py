@@ -85,13 +85,14 @@ def test_default_upsets():
 # them, against the model.
 def test_default_upsets_unwatched():
     run(DEFAULT, "hk_upsets_nochk", [UPSETS], 306,
-        testcase=["two_replicas_same_cycle", "unprotected_upsets"], checkers=False)
+        testcase=["two_replicas_same_cycle", "unprotected_upsets", "random_state_recovers"],
+        checkers=False)
 
 
 def test_small_upsets_unwatched():
     run(SMALL, "hk_small_upsets_nochk", [UPSETS], 307,
-        testcase=["tmr_registers_as_specified", "tmr0_upset_every_bit", "unprotected_upsets"],
-        checkers=False)
+        testcase=["tmr_registers_as_specified", "tmr0_upset_every_bit", "unprotected_upsets",
+                  "random_state_recovers"], checkers=False)
 
 
 # Each upset with the assertion that must report it, at the second configuration (no TMR).
