@@ -641,3 +641,38 @@ They must hold in every test, from reset on:
 * With ``TMR_CTRL`` = 1, ``tmr_err`` is high one cycle after a disagreement
   and at no other time; with ``TMR_CTRL`` = 0 it is always 0.
 * No framer state is illegal in operation without upsets.
+
+Implementation
+==============
+
+sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V)
+and fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of
+the period on every port but ``clk``, ``sky130_fd_sc_hd__buf_4`` driving
+every input, 15 fF on every output (``flow/hk_uart/``).
+
+``make elab-hk_uart`` at both parameter sets: no latch, loop, undriven or
+multiply driven net; the five TMR registers keep every bit in all three
+replicas with three voters each at the defaults (13, 40, 16, 8 and 32 bits
+per replica), one copy each in the second set.
+
+One layout run, ``make pnr-hk_uart`` (``flow/pnr_check.py``: PASS), at the
+defaults:
+
+=============================  =========================================
+figure                         value
+=============================  =========================================
+cells in the routed netlist    4,557 (760 flops: 717 with reset, 43 with
+                               set)
+design area                    48,380 um^2, 41 % utilization
+routed nets                    4,730, none unrouted, 0 DRC violations
+setup slack, slow / fast       +2.158 ns / +10.041 ns
+hold slack, slow / fast        +0.848 ns / +0.195 ns
+worst setup path (slow)        ``period[2]`` (6 ns input delay) through
+                               the period compare and the start decision
+                               to the enables of the snapshot registers
+=============================  =========================================
+
+The start decision is combinational from ``trigger`` and ``period`` to
+every sample register's enable, so that the sampling cycle is the
+request's own; it is the longest path and meets 50 MHz with 2.2 ns to
+spare at the slow corner.
