@@ -19,8 +19,9 @@ from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
 from cocotb.utils import get_sim_steps, get_sim_time
 
 from hk_uart.hk_frame import FrameError, parse_frame
-from hk_uart.hk_model import (DATA_PATHS, MIN_BAUD_DIV, OVR_MAX, TMR_PATHS, HkUartModel, Inputs,
-                              Params)
+from hk_uart.hk_model import (DATA_COUNT, DATA_CRC, DATA_OVR_COUNT, DATA_OVR_SAMPLE, DATA_PATHS,
+                              DATA_SAMPLE, DATA_SNAPSHOT, MIN_BAUD_DIV, OVR_MAX, TMR_PATHS,
+                              HkUartModel, Inputs, Params, majority)
 from hk_uart.uart_rx import UartReceiver
 
 CLOCK_PERIOD_NS = 20
@@ -232,6 +233,9 @@ class Bench:
         self.baud_div = MIN_BAUD_DIV
         self.pulse_source = None        # iterator of pulse masks, one per cycle
         self.random_in_reset = False    # random inputs while rst_n is low
+        # Also compare every register with the model's state in every cycle (the
+        # specification's state tables and TMR layout), not only the outputs.
+        self.compare_state = False
         self.trigger_source = None      # function of the cycle: trigger level
         self.triggers = set()           # cycles with trigger high
         self.upsets = {}                # cycle -> {(register, replica): mask}
@@ -388,6 +392,9 @@ class Bench:
         got = {name: int(handle.value) for name, handle in self.out_handles.items()}
         if not early:
             self.drive(inputs)
+        if self.compare_state and inputs.rst_n:
+            # (In reset the registers hold their reset values at once, which the outputs show.)
+            self.compare_registers(bool(upsets))
         expected = self.model.cycle(inputs, reset_after_sample=self.reset_pending).as_dict()
         self.compare(got, expected, inputs)
         if self.shadow is not None:
@@ -408,6 +415,31 @@ class Bench:
             self.rst_n = 0
             self.scoreboard.reset()
         return got
+
+    def compare_registers(self, upset_now):
+        """Every TMR register's replicas against the model's state of this cycle (their
+        majority in a cycle with a replica upset, all of them otherwise), and every data
+        register."""
+        prm, model = self.prm, self.model
+        for reg in TMR_PATHS:
+            width = prm.reg_width(reg)
+            value = int(self.tmr_handle(reg).value)
+            replicas = [(value >> (replica * width)) & ((1 << width) - 1)
+                        for replica in range(prm.num_rep)]
+            voted = replicas[0] if prm.num_rep == 1 else majority(*replicas)
+            want = model.packed(reg)
+            if voted != want or (not upset_now and set(replicas) != {want}):
+                raise Mismatch(f"cycle {self.cycle}: {TMR_PATHS[reg]} replicas "
+                               f"{[hex(r) for r in replicas]}, the model's state {want:#x}")
+        words = {DATA_SNAPSHOT: (model.snapshot, 16), DATA_COUNT: (model.count, prm.cnt_w),
+                 DATA_SAMPLE: (model.sample, prm.cnt_w), DATA_OVR_COUNT: ([model.ovr_count], 16),
+                 DATA_OVR_SAMPLE: ([model.ovr_sample], 16), DATA_CRC: ([model.crc], 16)}
+        for name, (values, width) in words.items():
+            want = sum(word << (width * index) for index, word in enumerate(values))
+            got = int(self.data_handle(name).value)
+            if got != want:
+                raise Mismatch(f"cycle {self.cycle}: {DATA_PATHS[name]} {got:#x}, the model's "
+                               f"{want:#x}")
 
     def deposit(self, upsets, data_upsets, forced):
         """Writes this cycle's upsets and forced values; returns (handle, value) of each."""

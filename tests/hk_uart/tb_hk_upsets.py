@@ -62,6 +62,7 @@ async def single_upset_every_bit(dut):
     prm = bench.prm
     assert prm.tmr_ctrl, "single-replica upsets need TMR"
     bench.start_shadow()
+    bench.compare_state = True
     targets = [(reg, bit, replica) for reg, bit in every_bit(prm)
                for replica in range(prm.num_rep)]
     bench.rng.shuffle(targets)
@@ -94,6 +95,7 @@ async def two_replicas_same_cycle(dut):
     bench = await busy_bench(dut, SEED + 2)
     prm = bench.prm
     bench.scoreboard.enabled = False
+    bench.compare_state = True
     targets = every_bit(prm)
     bench.rng.shuffle(targets)
     for reg, bit in targets[:120]:
@@ -116,6 +118,9 @@ async def tmr0_upset_every_bit(dut):
     prm = bench.prm
     assert not prm.tmr_ctrl
     bench.scoreboard.enabled = False
+    # Illegal framer states and byte indexes in IDLE look like IDLE on the pins; the state
+    # itself shows whether they are left at the next edge, as the specification says.
+    bench.compare_state = True
     for reg, bit in every_bit(prm):
         await bench.run(bench.rng.randrange(1, 40))
         bench.upset_next(reg, 0, bit)
@@ -190,6 +195,7 @@ async def random_state_recovers(dut):
     no reset; then a frame from the state reached decodes correctly. Twenty rounds."""
     bench = Bench(dut, SEED + 5)
     bench.baud_div = 40
+    bench.compare_state = True
     await bench.start()
     prm = bench.prm
     rng = bench.rng
