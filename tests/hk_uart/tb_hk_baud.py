@@ -36,8 +36,13 @@ async def baud_rates(dut):
     for baud in baud_rates_of_run():
         div = divisor(baud)
         bench.baud_div = div
+        # Three pulses on every input before the frame, which counts them.
+        bench.pulse_source = iter(lambda: (1 << prm.num_pulse) - 1, None)
+        await bench.run(3)
+        bench.pulse_source = None
         frame, _, words, receiver = await bench.frame()
         assert frame.div == div and words[:prm.num_hk] == bench.hk
+        assert words[prm.num_hk:prm.num_hk + prm.num_pulse] == [3] * prm.num_pulse
         nominal = CLOCK_HZ / baud
         measured = receiver.measured_bit_cycles()
         # The rate's error: a bit shorter than nominal is a rate above it.
