@@ -261,8 +261,13 @@ new count; the count is **visible in the RAM from cycle t+5**.
   bin **restarts at one**; uncorrectable;
 * else if ``base`` is ``2**BIN_COUNT_W - 1``: the count stays there;
   saturated (the event is not added);
-* else ``base + 1``; corrected if the RAM word had a single error and the
-  base came from the RAM.
+* else ``base + 1``.
+
+Independently of the last two cases, the outcome is **corrected** if the
+base came from the RAM and the word had a single error: a single error in a
+saturated bin is corrected, written back at the maximum, reported with
+``corr_pulse`` and counted in header word 6, and the event is counted as
+saturated. Uncorrectable excludes the other two flags.
 
 The new count is encoded and loaded into W; W drives the write pins of its
 bank in the next cycle. Every in-range token writes, a saturated one too.
@@ -588,7 +593,8 @@ type                fields
 ``wr_cmd_t``        ``en``, ``bank``, ``addr`` (``BIN_W``), ``codeword`` (``CODE_W``)
 ``clear_cmd_t``     ``en``, ``addr`` (``BIN_W``): a write to both banks
 ``acc_result_t``    ``valid``, ``bank``, ``bin``, ``saturated``, ``corrected``,
-                    ``uncorrectable``: stage C's outcome, at most one flag set
+                    ``uncorrectable``: stage C's outcome; uncorrectable comes alone,
+                    corrected may come with saturated
 ==================  ======================================================================
 
 The TMR registers' structs are local to their units: ``ctrl_state_t`` in

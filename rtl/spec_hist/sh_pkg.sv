@@ -153,7 +153,7 @@ package sh_pkg;
       logic [BIN_W-1:0] addr;
     } clear_cmd_t;
 
-    // Stage C's outcome; at most one of the three flags is set.
+    // Stage C's outcome; uncorrectable comes alone, corrected may come with saturated.
     typedef struct packed {
       logic             valid;
       logic             bank;
