@@ -405,7 +405,9 @@ class ShModel:
                 result.saturated = True
             else:
                 new_count = base + 1
-                result.corrected = from_ram and stage.status == hsiao.CORRECTED
+            # A single error corrected from the RAM is reported whether or not the bin was
+            # saturated; uncorrectable comes alone.
+            result.corrected = (from_ram and stage.status == hsiao.CORRECTED)
             next_w = Written(stage.bank, stage.bin, new_count)
             happened["result"] = result
 

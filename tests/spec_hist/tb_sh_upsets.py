@@ -226,3 +226,25 @@ async def tmr_two_replicas_different_cycles(dut):
             await bench.run(5)
     bench.period_end_fn = None
     await bench.drain(finish_source=False)
+
+
+@cocotb.test()
+async def single_error_in_saturated_bin(dut):
+    """A single-bit error in the word of a saturated bin, read by the accumulation path: the
+    count stays at the maximum and the event counts as saturated, and the correction is
+    reported (corr_pulse with bank and bin) and counted in header word 6 all the same."""
+    bench = Bench(dut, 509)
+    prm = bench.params
+    assert prm.count_max < 100000, "needs a short bin counter to saturate"
+    await bench.start()
+    await bench.until_accum()
+    bench.feed(sh_stim.same_bin(3, prm.count_max + 5))
+    await bench.drain(end_period=False)
+    bench.flip_at(bench.cycle, bench.model.acc_bank, 3, [2])
+    await bench.run(2)
+    bench.feed([3])
+    await bench.drain()
+    head = header_fields([word for _, word, _, _ in bench.readouts[-1]])
+    words = [word for _, word, _, _ in bench.readouts[-1]]
+    assert (head["saturated"], head["acc_corr"], words[8 + 3]) == (6, 1, prm.count_max), head
+    assert [(kind, bin_index) for _, kind, _, bin_index in bench.reports] == [("corrected", 3)]

@@ -369,3 +369,21 @@ def test_reset_state_and_illegal_state():
     drv.until_accum()
     assert drv.model.state == ACCUM
     assert READOUT == 4
+
+
+def test_single_error_in_saturated_bin():
+    """Stage C: a single error in the RAM word of a saturated bin is corrected and reported
+    beside the saturation (the count stays at the maximum, the event counts as saturated)."""
+    drv = Driver(SMALL, seed=14)
+    drv.until_accum()
+    drv.feed([3] * 260)
+    drv.run(270)
+    drv.model.flip(0, 3, 1 << 2)
+    start = drv.cycle
+    drv.feed([3])
+    drv.run(8)
+    assert [out["corr_pulse"] for out in drv.trace[start:]] == [0, 0, 0, 0, 1, 0, 0, 0]
+    drv.flush()
+    head = header_fields([w for w, _, _ in drv.model.readouts[0]])
+    assert (head["saturated"], head["acc_corr"]) == (6, 1)
+    assert drv.model.readouts[0][HDR_WORDS + 3][0] == 255

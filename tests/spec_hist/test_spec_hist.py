@@ -35,6 +35,8 @@ RANDOM_TESTS = ["uniform_full_rate", "peak_full_rate", "bursts_full_rate", "pair
                 "uniform_with_gaps", "peak_with_gaps", "bursts_with_gaps"]
 SRAM_UPSET_TESTS = ["sram_single_bit_upsets", "sram_double_bit_upsets",
                     "sram_mixed_upsets_with_gaps", "sram_upset_every_bit_of_one_word"]
+# A short bin counter to saturate.
+SMALL_UPSET_TESTS = ["single_error_in_saturated_bin"]
 TMR_TESTS = ["tmr_replica_upsets_every_bit", "tmr_two_replicas_different_cycles"]
 PROTOCOL = "spec_hist.tb_sh_protocol"
 # States only an upset makes with TMR_CTRL = 0 break the bank-control rules the checkers hold,
@@ -71,7 +73,7 @@ def test_default_upsets():
 
 def test_small():
     run(SMALL, "sh_small", [DIRECTED, RANDOM, UPSETS], 302,
-        testcase=DIRECTED_TESTS + RANDOM_TESTS + SRAM_UPSET_TESTS)
+        testcase=DIRECTED_TESTS + RANDOM_TESTS + SRAM_UPSET_TESTS + SMALL_UPSET_TESTS)
 
 
 def test_small_without_checkers():
@@ -82,3 +84,5 @@ def test_small_checkers_trip():
     sim.run_expect_failures("spec_hist", PROTOCOL, TRIPS, parameters=SMALL,
                             tag="sh_small_trips", seed=332, rtl_list=RTL_LIST,
                             chk_list=CHK_LIST, extra_env={"NS_SH_PARAMS": json.dumps(SMALL)})
+
+

@@ -82,7 +82,9 @@ module sh_mem_chk
   logic known_q[2][NUM_BINS];
   logic [FLIGHT_W-1:0] flight_q[2][NUM_BINS];
   logic [BIN_COUNT_W-1:0] snap_q[2][NUM_BINS];
+  /* verilator lint_off UNUSEDSIGNAL */  // the corrected flag does not rule the count written
   sh_types #(NUM_BINS, BIN_COUNT_W)::acc_result_t result_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   // In-range tokens of the last four M cycles (valid, bank, bin), newest first.
   logic [3:0] hist_valid_q;
   logic [3:0] hist_bank_q;
@@ -293,8 +295,20 @@ module sh_mem_chk
   a_result_flags :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0 || ctrl_cnt_hold_q)
       acc_mem_wr_w.en |-> result_q.saturated == (!result_q.uncorrectable && stored_w == COUNT_MAX)
-      && !(result_q.corrected && result_q.uncorrectable))
-  else $error("sh_mem_chk: saturated flag wrong, or corrected and uncorrectable together");
+  )
+  else $error("sh_mem_chk: saturated flag wrong");
+
+  // Stage C's outcome: uncorrectable comes alone; corrected may come with
+  // saturated (a saturated bin's single error is still reported).
+  a_uncorrectable_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      acc_all_result_c.valid && acc_all_result_c.uncorrectable |->
+      !acc_all_result_c.saturated && !acc_all_result_c.corrected)
+  else $error("sh_mem_chk: stage C result uncorrectable together with saturated or corrected");
+
+  c_corrected_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      acc_all_result_c.valid && acc_all_result_c.corrected && acc_all_result_c.saturated);
 
   a_write_codeword :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
