@@ -490,8 +490,10 @@ Triple modular redundancy
 =========================
 
 With ``TMR_CTRL`` = 1 each register below is an ``ns_tmr_reg``: three
-replicas, one voter per replica, voter refresh when not enabled; one next
-state is computed from voter 0 for all replicas. A single upset in one
+replicas, one voter per replica. Both registers are enabled in every cycle:
+one next state, computed from voter 0, is loaded into all replicas, so an
+upset replica is rewritten at the next edge (the register's own refresh arm,
+for cycles without enable, is never used here). A single upset in one
 replica, at any cycle, leaves every port cycle for cycle unchanged except
 ``tmr_err``, which is high in the next cycle (registered OR of every
 register's disagreement, in ``sh_bank_ctrl``).
@@ -724,3 +726,41 @@ must hold:
 Formal proofs (by the tests' author, at reduced sizes): no count lost or
 doubled through the hazard unit, no write into the readout bank, one
 replica upset changes no output; each also a concurrent assertion.
+
+Implementation
+==============
+
+sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
+fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of the
+period on every port but the clock, a ``buf_4`` driving every input, 15 fF
+on every output; the bin RAMs are outside the block, so their read data is
+an input and their address, enable and write data are outputs under the
+same delays. ``flow/spec_hist/`` holds the settings and constraints.
+
+One ``make pnr-spec_hist`` run at the default parameters, ``pnr_check``
+PASS:
+
+======================================  =======================================
+figure                                  value
+======================================  =======================================
+routed nets                             5732, none unrouted
+router DRC violations                   0
+setup slack, slow / fast                +4.844 ns / +10.631 ns
+hold slack, slow / fast                 +0.808 ns / +0.168 ns
+cells after routing (without tap and    5672, of them 955 flops (654 with
+fill cells)                             reset), 130 clock buffers, 478 timing
+                                        repair buffers
+standard-cell area, utilization         62 873 um^2, 41 %
+======================================  =======================================
+
+The worst setup path at the slow corner runs from a readout-control replica
+(FIFO pointer) through its voter, the FIFO count and the valid gating to
+``out_data`` (arrival 8.66 ns against 13.50 ns required, the output delay
+being 6 ns). The accumulation path has more slack at the slow corner: read
+data on the pins through the decoder into C +8.55 ns; C through the
+forwarding multiplexer, the increment and the encoder into W +9.58 ns. The
+readout's decode into the FIFO has +6.91 ns and the bin mapping into M
++7.25 ns. The pipeline needs no further stage at 50 MHz. The run synthesized the RTL as it stood before the syndrome was
+split into its own process in ``sh_accum`` and ``sh_readout``; Yosys'
+``equiv_make``, ``equiv_simple`` and ``equiv_induct`` prove that RTL and the
+present one equivalent.
