@@ -582,7 +582,41 @@ cb_mon_chk        cb_upset_mon    a sticky bit rises only after a disagreement o
                                   ``upset_irq`` equals enable AND any sticky bit one cycle
                                   earlier; the enable changes only after a write to
                                   ``IRQ_EN`` lane 0
+cb_apb_chk        cfg_bank        the formally proved rules (below), each also as a
+(proved rules)                    concurrent assertion: a write changes only writable bits
+                                  of strobed lanes of its register
+                                  (``a_cfg_change_in_mask_and_lanes``); an access answered
+                                  with ``pslverr`` changes no register, lock or enable
+                                  (``a_error_changes_nothing``); the lock follows the key
+                                  rule (``a_lock_key_rule``)
 ================  ==============  ===========================================================
+
+Formal proofs
+=============
+
+``make formal-cfg_bank`` runs SymbiYosys in prove mode on two harnesses in
+``tests/cfg_bank/formal/``; every task must end PASS within its 60 s limit.
+The properties are immediate assertions on the harness's own copies of the
+bus and register state, as the Yosys front end takes no sequences; each is
+also a concurrent assertion in ``cb_apb_chk`` (above) or ``cb_mon_chk``.
+
+===================  ==============================================  =========================================
+harness, tasks       proves                                          parameters
+===================  ==============================================  =========================================
+``cb_bank.sby``      a write changes only the writable bits of the   defaults (16 registers, 4 status words,
+full_tmr1,           strobed lanes of its register; an access        ``ADDR_W`` 12), and 3 registers with a
+full_tmr0,           answered with ``pslverr`` changes no register,  table of the proof's own (one register
+small_tmr1,          lock or interrupt enable; locked in reset; the  with no writable bit, one with a sparse
+small_tmr0           lock changes only by the key rule               mask); each with and without TMR
+``cb_tmr.sby``       an instance with one replica bit inverted in    3 registers, the table above; the script
+small                any cycle drives the same outputs as a clean    fails unless it inserted one inverter per
+                     one but for the upset reports, and each         replica bit (198)
+                     disagreement sets its sticky bit at the next
+                     edge
+===================  ==============================================  =========================================
+
+The APB master is free in both harnesses; nothing is assumed but a reset in
+the first cycle.
 
 Verification
 ============
