@@ -11,10 +11,10 @@ import os
 import random
 from collections import deque
 
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
-from cocotb.utils import get_sim_steps, get_sim_time
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
+import bench_util
+from bench_util import CycleRunner, check_landed, drive_reset_low, flip_bit, replica_bit
 from evt_builder.eb_model import (TS_MASK, EvtBuilderModel, decode_stream, describe,
                                   latency_max, word_type, TYPE_HIT)
 
@@ -48,19 +48,9 @@ def params():
     return merged
 
 
-_clock = {"task": None}
-
-
 async def start_clock(dut):
     """Start clk once per cocotb test, on the period grid counted from time 0."""
-    task = _clock["task"]
-    if task is not None and not task.done():
-        return
-    period = get_sim_steps(CLOCK_PERIOD_NS, "ns")
-    wait = (-get_sim_time("step")) % period
-    if wait:
-        await Timer(wait, "step")
-    _clock["task"] = Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    await bench_util.start_clock(dut, CLOCK_PERIOD_NS)
 
 
 class GrantDriver:
@@ -116,7 +106,7 @@ class Readout:
         self.wait = self.period - 1
 
 
-class Bench:
+class Bench(CycleRunner):
     """Drives evt_builder, runs EvtBuilderModel beside it and compares every output."""
 
     def __init__(self, dut, seed, grant_phase=0):
@@ -169,10 +159,7 @@ class Bench:
     async def start(self, reset_cycles=3):
         """Reset low from before the first clock edge (a real falling edge of rst_n), clock
         running; then release and run the release cycle, so that spec cycle 0 comes next."""
-        if _clock["task"] is None or _clock["task"].done():
-            self.in_handles["rst_n"].value = 1
-            await Timer(1, "ns")
-        self.in_handles["rst_n"].value = 0
+        await drive_reset_low(self.in_handles["rst_n"])
         for name in ("hit_strobe", "hit_height", "wr_gnt", "rd_ptr"):
             self.in_handles[name].value = 0
         await start_clock(self.dut)
@@ -182,9 +169,7 @@ class Bench:
 
     async def reset(self, cycles):
         """rst_n low for cycles cycles, then the release cycle (spec cycle -1)."""
-        self.rst_n = 0
-        await self.run(cycles)
-        self.rst_n = 1
+        await super().reset(cycles)
         await self.run(1)
         assert self.spec_cycle == -1
 
@@ -196,24 +181,7 @@ class Bench:
     def upset_at(self, spec_cycle, path, replica, bit):
         self.upsets.setdefault(spec_cycle, []).append((path, replica, bit))
 
-    def handle(self, path):
-        obj = self.dut
-        for part in path.split("."):
-            obj = getattr(obj, part)
-        return obj
-
     # ------------------------------------------------------------------ one cycle
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.one_cycle()
-
-    async def run_until(self, predicate, limit):
-        for _ in range(limit):
-            await self.one_cycle()
-            if predicate():
-                return
-        raise AssertionError(f"condition not reached within {limit} cycles")
-
     async def one_cycle(self):
         dut = self.dut
         await RisingEdge(dut.clk)
@@ -257,14 +225,11 @@ class Bench:
             await ReadWrite()
             for path, replica, bit in upsets:
                 target = self.handle(path)
-                width = len(target) // (3 if self.tmr else 1)
-                value = int(target.value) ^ (1 << (replica * width + bit))
-                target.value = value
-                forced.append((target, value))
+                forced.append(flip_bit(target, replica_bit(target, 3 if self.tmr else 1,
+                                                           replica, bit)))
 
         await FallingEdge(dut.clk)
-        for target, value in forced:
-            assert int(target.value) == value, "replica upset did not land"
+        check_landed(forced, "replica upset")
         got = {name: int(handle.value) for name, handle in self.out_handles.items()}
         predicted_req = self.model.wr_req if rst_n else False
         gnt = self.grants.grant(spec, predicted_req)

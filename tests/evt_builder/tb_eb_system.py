@@ -7,9 +7,10 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
-from evt_builder.eb_bench import OUTPUTS, params, start_clock, _clock
+from bench_util import CycleRunner, drive_reset_low
+from evt_builder.eb_bench import OUTPUTS, params, start_clock
 from evt_builder.eb_model import (TS_MASK, TYPE_HIT, EvtBuilderModel, decode_stream, describe,
                                   latency_max, word_type)
 from model import hsiao
@@ -20,7 +21,7 @@ READ_LAT = 5
 PHASE_WRITE = 0
 
 
-class SystemBench:
+class SystemBench(CycleRunner):
     def __init__(self, dut, seed):
         self.dut = dut
         prm = params()
@@ -73,10 +74,7 @@ class SystemBench:
         self.offered_prev = False
 
     async def start(self):
-        if _clock["task"] is None or _clock["task"].done():
-            self.inputs["rst_n"].value = 1
-            await Timer(1, "ns")
-        self.inputs["rst_n"].value = 0
+        await drive_reset_low(self.inputs["rst_n"])
         for name in ("hit_strobe", "hit_height", "rd_ptr", "rd_req", "rd_addr", "mem_rdata"):
             self.inputs[name].value = 0
         self.inputs["scrub_en"].value = 1
@@ -85,22 +83,9 @@ class SystemBench:
         await self.reset(3)
 
     async def reset(self, cycles):
-        self.rst_n = 0
-        await self.run(cycles)
-        self.rst_n = 1
+        await super().reset(cycles)
         await self.run(1)
         assert self.spec_cycle == -1
-
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.one_cycle()
-
-    async def run_until(self, predicate, limit):
-        for _ in range(limit):
-            await self.one_cycle()
-            if predicate():
-                return
-        raise AssertionError(f"condition not reached within {limit} cycles")
 
     async def one_cycle(self):
         dut = self.dut

@@ -6,6 +6,7 @@ against the reference model: writes, reads, a single and a double error, a scrub
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
+from bench_util import Resolved, unknown_outputs
 from model import hsiao
 from model.top_model import OUTPUTS, READ_LAT
 from top.tb_top_bench import Bench, start_clock
@@ -15,28 +16,11 @@ from top.tb_top_bench import Bench, start_clock
 DATA_OUTPUTS = ("rd_data", "mem_wdata")
 RESET_CYCLES = 3
 RUN_CYCLES = 64
-
-
-# Stands for an unknown bit in a sampled output: it equals no value the model predicts, so the
-# bench's comparison fails wherever the output is qualified.
-UNKNOWN = -1
-
-
-class Resolved:
-    """An output handle whose value is its integer, or UNKNOWN if any bit is X or Z."""
-
-    def __init__(self, handle):
-        self.handle = handle
-
-    @property
-    def value(self):
-        value = self.handle.value
-        return int(value) if value.is_resolvable else UNKNOWN
+CONTROL_OUTPUTS = tuple(name for name in OUTPUTS if name not in DATA_OUTPUTS)
 
 
 def unknown_controls(dut):
-    return {name: str(getattr(dut, name).value) for name in OUTPUTS
-            if name not in DATA_OUTPUTS and not getattr(dut, name).value.is_resolvable}
+    return unknown_outputs(dut, CONTROL_OUTPUTS)
 
 
 @cocotb.test()

@@ -13,6 +13,7 @@ import cocotb
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from bench_util import Resolved, unknown_outputs
 from cfg_bank.apb import Transfer
 from cfg_bank.cb_bench import (CFG_TMR, IRQ_EN_TMR, LOCK_TMR, OUTPUTS, Bench, build_params,
                                start_clock)
@@ -29,26 +30,8 @@ RUN_CYCLES = 16
 NUM_RANDOM = 1500
 BANK_OFFSETS = (LOCK, IRQ_EN, UPSET_CFG, UPSET_CTL, UPSET_COUNT)
 
-# Stands for an unknown bit in a sampled output: it equals no value the model predicts, so the
-# bench's comparison fails wherever the output is compared.
-UNKNOWN = -1
-
-
-class Resolved:
-    """An output handle whose value is its integer, or UNKNOWN if any bit is X or Z."""
-
-    def __init__(self, handle):
-        self.handle = handle
-
-    @property
-    def value(self):
-        value = self.handle.value
-        return int(value) if value.is_resolvable else UNKNOWN
-
-
 def unknown_controls(dut):
-    return {name: str(getattr(dut, name).value) for name in CONTROL_OUTPUTS
-            if not getattr(dut, name).value.is_resolvable}
+    return unknown_outputs(dut, CONTROL_OUTPUTS)
 
 
 def check_port_widths(dut, prm):

@@ -9,6 +9,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from bench_util import Resolved, unknown_outputs
 from evt_builder.eb_bench import Bench, params, start_clock
 from evt_builder.eb_model import (FINE_W, LATENCY_MIN, TYPE_EPOCH, TYPE_HIT, TYPE_STATUS,
                                   EvtBuilderModel, describe, epoch_word, word_type)
@@ -21,26 +22,8 @@ RESET_CYCLES = 4
 RUN_CYCLES = 64
 EPOCH_CYCLES = 1 << FINE_W
 
-# Stands for an unknown bit in a sampled output: it equals no value the model predicts, so the
-# bench's comparison fails wherever the output is compared.
-UNKNOWN = -1
-
-
-class Resolved:
-    """An output handle whose value is its integer, or UNKNOWN if any bit is X or Z."""
-
-    def __init__(self, handle):
-        self.handle = handle
-
-    @property
-    def value(self):
-        value = self.handle.value
-        return int(value) if value.is_resolvable else UNKNOWN
-
-
 def unknown_controls(dut):
-    return {name: str(getattr(dut, name).value) for name in CONTROL_OUTPUTS
-            if not getattr(dut, name).value.is_resolvable}
+    return unknown_outputs(dut, CONTROL_OUTPUTS)
 
 
 def check_port_widths(dut, prm):

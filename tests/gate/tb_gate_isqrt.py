@@ -11,6 +11,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from bench_util import UNKNOWN, unknown_outputs
 from isqrt.sq_bench import (CLOCK_PERIOD_NS, Bench, HoldingSource, Sink, full_rate_throughput,
                             params_from_env)
 from isqrt.sq_model import SlotModel, corner_values, random_values
@@ -22,14 +23,9 @@ DATA_OUTPUTS = ("out_root", "out_rem", "out_tag")
 RESET_CYCLES = 4
 NUM_RANDOM = 1500
 
-# Stands for an unknown bit in a sampled data output: it equals no value the model predicts, so
-# the bench's comparison fails wherever a result is compared.
-UNKNOWN = -1
-
 
 def unknown_controls(dut):
-    return {name: str(getattr(dut, name).value) for name in CONTROL_OUTPUTS
-            if not getattr(dut, name).value.is_resolvable}
+    return unknown_outputs(dut, CONTROL_OUTPUTS)
 
 
 class KnownControl:

@@ -31,6 +31,13 @@ OUTPUTS = (
 )
 COUNTERS = (("corr_count", "corr_pulse"), ("uncorr_count", "uncorr_pulse"),
             ("upset_count", "tmr_err"))
+# Unprotected report registers and counters (specification, "Triple modular redundancy"), each
+# the output of the same name; "init_done_delay" is init_done's one-cycle delay register.
+UNPROTECTED = (
+    "corr_pulse", "corr_addr", "corr_bit", "uncorr_pulse", "uncorr_addr", "uncorr_syndrome",
+    "err_from_scrub", "sweep_done", "tmr_err", "wb_drop", "init_done", "init_done_delay",
+    "corr_count", "uncorr_count", "upset_count",
+)
 
 
 class TopModel:
@@ -92,6 +99,18 @@ class TopModel:
 
     def encode(self, data):
         return hsiao.encode(data, self.data_w)
+
+    def upset(self, register, bit):
+        """One upset in an unprotected register: its bit flips just after the edge that starts
+        the next call of cycle(), and the register goes on from the flipped value."""
+        if register not in UNPROTECTED:
+            raise ValueError(f"{register} is not an unprotected register")
+        if register == "init_done_delay":
+            if bit != 0:
+                raise ValueError("init_done's delay register has one bit")
+            self.init_last_q = not self.init_last_q
+        else:
+            self.out[register] ^= 1 << bit
 
     def _outputs(self, wr_req, rd_req):
         outs = dict(self.out)

@@ -10,10 +10,11 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
-from cocotb.utils import get_sim_steps, get_sim_time
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
+from cocotb.utils import get_sim_time
 
+import bench_util
+from bench_util import CycleRunner, check_landed, drive_reset_low, flip_bit, replica_bit
 from model import hsiao
 from model.sram import Sram
 from model.top_model import OUTPUTS, READ_LAT, TopModel
@@ -39,25 +40,9 @@ def params():
     return merged
 
 
-_clock = {"task": None}
-
-
-def clock_running():
-    task = _clock["task"]
-    return task is not None and not task.done()
-
-
 async def start_clock(dut):
-    """Start clk unless it already runs in this cocotb test (the runner ends a test's tasks with
-    it). A new clock starts high on the period grid counted from time 0, so that no period, not
-    even across the boundary between two tests, is shorter than CLOCK_PERIOD_NS."""
-    if clock_running():
-        return
-    period = get_sim_steps(CLOCK_PERIOD_NS, "ns")
-    wait = (-get_sim_time("step")) % period
-    if wait:
-        await Timer(wait, "step")
-    _clock["task"] = Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
+    """Start clk at CLOCK_PERIOD_NS unless it already runs in this cocotb test."""
+    await bench_util.start_clock(dut, CLOCK_PERIOD_NS)
 
 
 class ClockProbe:
@@ -167,7 +152,7 @@ class Client:
             self.current = None
 
 
-class Bench:
+class Bench(CycleRunner):
     """Drives the top, runs the model beside it and compares every output every cycle."""
 
     def __init__(self, dut, seed, sram_init="codewords"):
@@ -198,6 +183,7 @@ class Bench:
         self.compare_on = False
         self.hooks = {}
         self.upsets = {}
+        self.flop_upsets = {}
         self.gnt_fifo = deque()
         self.latencies = []
         self.log = []                   # (bench cycle, spec cycle, phase, outputs) per cycle
@@ -212,12 +198,7 @@ class Bench:
     async def start(self):
         """Reset low, clock running (started once per cocotb test); comparisons begin once reset
         has reached every flop."""
-        if not clock_running():
-            # A real falling edge of rst_n before the first clock edge, whatever rst_n's random
-            # initial value: otherwise the flops could keep random values until that edge.
-            self.in_handles["rst_n"].value = 1
-            await Timer(1, "ns")
-        self.in_handles["rst_n"].value = 0
+        await drive_reset_low(self.in_handles["rst_n"])
         for name in ("wr_req", "rd_req", "wr_addr", "wr_data", "wr_inject", "rd_addr",
                      "init_req", "count_clr", "mem_rdata"):
             self.in_handles[name].value = 0
@@ -229,12 +210,6 @@ class Bench:
         await self.run(2)               # the cycle after release, then cycle 0
         assert self.spec_cycle == 0
 
-    async def reset(self, cycles):
-        """Hold rst_n low for cycles cycles, then release it."""
-        self.rst_n = 0
-        await self.run(cycles)
-        self.rst_n = 1
-
     def at(self, bench_cycle, action):
         """Call action(bench) at the start of bench_cycle, before that cycle's inputs are driven."""
         self.hooks.setdefault(bench_cycle, []).append(action)
@@ -243,11 +218,10 @@ class Bench:
         """Flip one bit of one replica of a triplicated register for the whole of bench_cycle."""
         self.upsets.setdefault(bench_cycle, []).append((path, replica, bit))
 
-    def handle(self, path):
-        obj = self.dut
-        for part in path.split("."):
-            obj = getattr(obj, part)
-        return obj
+    def flop_upset_at(self, bench_cycle, path, bit, register, register_bit):
+        """Flip bit of the unprotected flop vector at path for bench_cycle on, and the model's
+        register (a name of model.top_model.UNPROTECTED) with it: one single-event upset."""
+        self.flop_upsets.setdefault(bench_cycle, []).append((path, bit, register, register_bit))
 
     def phase_of(self, spec_cycle):
         return spec_cycle % self.frame_len
@@ -257,17 +231,6 @@ class Bench:
         return self.cycle0_bench + spec_cycle
 
     # ------------------------------------------------------------------ one cycle
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.one_cycle()
-
-    async def run_until(self, predicate, limit):
-        for _ in range(limit):
-            await self.one_cycle()
-            if predicate():
-                return
-        raise AssertionError(f"condition not reached within {limit} cycles")
-
     async def one_cycle(self):
         dut = self.dut
         await RisingEdge(dut.clk)
@@ -297,19 +260,22 @@ class Bench:
             self.in_handles[name].value = value
 
         upsets = self.upsets.pop(self.bench_cycle, [])
+        flop_upsets = self.flop_upsets.pop(self.bench_cycle, [])
         forced = []
-        if upsets:
+        flipped = []
+        if upsets or flop_upsets:
             await ReadWrite()
-            for path, replica, bit in upsets:
-                target = self.handle(path)
-                width = len(target) // (3 if self.tmr else 1)
-                value = int(target.value) ^ (1 << (replica * width + bit))
-                target.value = value
-                forced.append((target, value))
+        for path, replica, bit in upsets:
+            target = self.handle(path)
+            forced.append(flip_bit(target, replica_bit(target, 3 if self.tmr else 1, replica,
+                                                       bit)))
+        for path, bit, register, register_bit in flop_upsets:
+            flipped.append(flip_bit(self.handle(path), bit))
+            self.model.upset(register, register_bit)
 
         await FallingEdge(dut.clk)
-        for target, value in forced:
-            assert int(target.value) == value, "replica upset did not land"
+        check_landed(forced, "replica upset")
+        check_landed(flipped, "flop upset")
         got = {name: int(handle.value) for name, handle in self.out_handles.items()}
         if rst_n:
             assert self.model.cycle_no == spec, \
