@@ -294,6 +294,99 @@ async def test_init_reset_mid(dut):
 
 
 @cocotb.test()
+async def test_init_reset_after_busy_falls(dut):
+    """Reset in cycle B+1, the cycle after init_busy falls, with the last initialization write
+    on the memory pins: mem_en falls at once, so address DEPTH-1 keeps what it held, every
+    other word holds INIT_CODEWORD, and init_done does not pulse. Afterwards address DEPTH-1
+    reads back as its old word decodes, address 0 as INIT_DATA."""
+    bench = InitBench(dut, seed=331, sram_init="raw")
+    await bench.start()
+    frame_len, depth = bench.frame_len, bench.depth
+    # No client traffic and the sweep off before the start, so that only the initialization
+    # writes the memory; the sweep is idle during it whatever scrub_en says.
+    bench.scrub_en = 0
+    await bench.run(3 * frame_len)
+    start = bench.spec_cycle + 3
+    _, last = init_timing(bench, start)
+    bench.pulse_init_req(start)
+    await bench.run_to(start)
+    before = list(bench.sram.words)
+    assert before[depth - 1] != bench.init_codeword, "the last word already holds INIT_CODEWORD"
+    await bench.run_to(last)
+    assert bench.last["init_busy"] and last in bench.busy_cycles, "init_busy low in cycle B"
+    await bench.reset(2)
+    reset_bench = bench.bench_cycle
+    await bench.run(2 * frame_len)
+    assert not bench.done_cycles, f"init_done in {bench.done_cycles} after a reset in B+1"
+    last_writes = [access for access in bench.sram.accesses
+                   if access[1] and access[2] == depth - 1]
+    assert not last_writes, f"address DEPTH-1 written: {last_writes}"
+    assert bench.sram.words[depth - 1] == before[depth - 1], "address DEPTH-1 changed"
+    wrong = [addr for addr in range(depth - 1) if bench.sram.words[addr] != bench.init_codeword]
+    assert not wrong, f"{len(wrong)} words below DEPTH-1 without INIT_CODEWORD, first {wrong[:4]}"
+    writes = [write for write in bench.writes if write[0] > start]
+    penultimate = (last - frame_len + PINS_DELAY, depth - 2, bench.init_codeword)
+    assert writes[-1:] == [penultimate], \
+        f"last write on the pins {writes[-1:]}, expected {penultimate}"
+    dut._log.info("reset in cycle B+1 = %d (bench cycle %d): %d initialization writes stored, "
+                  "DEPTH-1 kept, no init_done", last + 1, reset_bench - 1, len(writes))
+    # The last word reads back as it was before the initialization, the first as INIT_DATA.
+    bench.scrub_en = 1
+    bench.rd.push(addr=depth - 1)
+    bench.rd.push(addr=0)
+    await bench.drain()
+    raw = before[depth - 1]
+    status, data, _ = hsiao.decode(raw, bench.data_w)
+    last_response, first_response = (response[1:] for response in bench.responses[-2:])
+    assert last_response == (data, int(status == hsiao.CORRECTED),
+                             int(status == hsiao.UNCORRECTABLE), 0), \
+        f"read of DEPTH-1 gave {last_response} for the power-up word {raw:#x}"
+    assert first_response == (bench.params["INIT_DATA"], 0, 0, 0), \
+        f"read of address 0 gave {first_response}"
+    bench.finish("reset in the cycle after init_busy falls")
+
+
+@cocotb.test()
+async def test_init_req_in_release_cycle(dut):
+    """init_req high in the reset-release cycle only (rst_n high, sampled high at its end, the
+    flops still at their reset values): the initialization starts there (T = the release cycle,
+    phase FRAME_LEN-1), init_busy is high from cycle 0 to B, the writes run from address 0 in
+    every write-back slot from cycle 3 on, and init_done pulses in B+2. init_req high in the
+    reset cycles before it starts nothing by itself."""
+    bench = InitBench(dut, seed=341, sram_init="raw")
+    await bench.start()
+    frame_len, depth = bench.frame_len, bench.depth
+    await bench.run(6 * frame_len + 1)
+    bench.rst_n = 0
+    await bench.run(2)
+    bench.init_req = 1
+    await bench.run(1)
+    bench.rst_n = 1
+    bench.clear_records()
+    await bench.run(1)
+    assert bench.spec_cycle is None, "the release cycle was numbered"
+    assert not bench.last["init_busy"]
+    bench.init_req = 0
+    await bench.run(1)
+    assert bench.spec_cycle == 0
+    assert bench.last["init_busy"], "init_busy low in cycle 0 after init_req in the release cycle"
+    start = -1
+    _, last = init_timing(bench, start)
+    await bench.run_to(last + 2 * frame_len + 4)
+    check_init_run(bench, start, "init_req in the reset-release cycle")
+    assert bench.done_cycles == [last + 2], bench.done_cycles
+    assert len(bench.events("init_start")) == 1
+    wrong = [addr for addr, word in enumerate(bench.sram.words) if word != bench.init_codeword]
+    assert not wrong, f"{len(wrong)} words without the initialization codeword, first {wrong[:4]}"
+    bench.rd.push(addr=depth - 1)
+    bench.rd.push(addr=0)
+    await bench.drain()
+    assert [response[1:] for response in bench.responses[-2:]] == \
+        [(bench.params["INIT_DATA"], 0, 0, 0)] * 2
+    bench.finish("init_req in the reset-release cycle")
+
+
+@cocotb.test()
 async def test_init_tmr_upsets(dut):
     """Single-replica upsets of the initialization flag and of the sweep pointer in the cycles
     around the start, the first and last write slots and the end, and at random during the

@@ -1,6 +1,7 @@
 """Top-level tests of the memory initialization sweep, the corrected-bit index and syndrome on
 the reports and the error counters: the defaults, the second configuration (DATA_W 16,
-DEPTH 3000, FRAME_LEN 5, TMR_CTRL 0), nonzero INIT_DATA builds and short COUNT_W builds."""
+DEPTH 3000, FRAME_LEN 5, TMR_CTRL 0), nonzero INIT_DATA builds (two at and above 2**31),
+short COUNT_W builds and the COUNT_W extremes 1 and 32."""
 
 import json
 
@@ -12,6 +13,8 @@ INIT_MODULE = "top.tb_top_init"
 REPORT_MODULE = "top.tb_top_report"
 INIT_TESTS = ["test_init_power_up", "test_init_clients_and_requests_while_busy",
               "test_init_reset_mid"]
+# The last initialization write and the reset-release cycle.
+INIT_EDGE_TESTS = ["test_init_reset_after_busy_falls", "test_init_req_in_release_cycle"]
 REPORT_TESTS = ["test_corr_bit_every_position", "test_uncorr_syndrome", "test_counter_clear"]
 
 
@@ -29,7 +32,8 @@ def test_init_default():
 
 
 def test_init_small_init_data():
-    run(INIT_MODULE, dict(SMALL, INIT_DATA=0xA5C3), "init_small_data", 32, INIT_TESTS)
+    run(INIT_MODULE, dict(SMALL, INIT_DATA=0xA5C3), "init_small_data", 32,
+        INIT_TESTS + INIT_EDGE_TESTS)
 
 
 def test_init_default_init_data():
@@ -51,3 +55,18 @@ def test_counter_saturation_default():
 
 def test_counter_saturation_small():
     run(REPORT_MODULE, dict(SMALL, COUNT_W=2), "count_w2_small", 37, ["test_counter_saturation"])
+
+
+def test_count_w1_init_data_all_ones():
+    """COUNT_W 1 and INIT_DATA 2**32-1: the one-bit counters saturate at 1; an initialization
+    writes the all-ones data with its check bits, and a reset in the cycle after init_busy
+    falls drops its last write."""
+    run([INIT_MODULE, REPORT_MODULE], dict(DEFAULTS, COUNT_W=1, INIT_DATA=2 ** 32 - 1),
+        "count_w1_data_ones", 38, ["test_init_reset_after_busy_falls", "test_counter_saturation"])
+
+
+def test_count_w32_init_data_msb():
+    """COUNT_W 32 and INIT_DATA 2**31 (the top data bit alone): the counters against the pulses
+    with clears, and an initialization started by init_req in the reset-release cycle."""
+    run([INIT_MODULE, REPORT_MODULE], dict(DEFAULTS, COUNT_W=32, INIT_DATA=2 ** 31),
+        "count_w32_data_msb", 39, ["test_init_req_in_release_cycle", "test_counter_clear"])
