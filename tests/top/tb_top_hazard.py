@@ -1,7 +1,10 @@
 """Scrub and write-back hazard corner cases of nibble_scrub at the top level: client writes
 between the read that found an error and its write-back, a double error in a word about to be
-overwritten, two corrections in one frame, queue overflow, and reset with a write-back pending
-plus upsets in one frame-counter replica."""
+overwritten, two corrections in one frame, queue overflow, directed and in a random run that
+keeps the queue full, and reset with a write-back pending plus upsets in one frame-counter
+replica."""
+
+import random
 
 import cocotb
 
@@ -207,6 +210,79 @@ async def test_queue_overflow(dut):
             assert bench.sram.words[addr] == word, f"word {addr:#x} not corrected"
     dut._log.info("queue overflow: %d drops of %d corrections", len(drops), 2 * frames)
     bench.finish("queue overflow")
+
+
+@cocotb.test()
+async def test_queue_fill_random(dut):
+    """Random client traffic on a small pool of words, the read port asking in every read slot,
+    and random memory upsets where the readers look: each client read request and each frame's
+    word two ahead of the sweep pointer take one upset (one bit in nine of ten, two in the
+    tenth) with probability 0.8, at random bits, and the rest of the pool one upset in ten
+    cycles. A client read and a scrub read then often both find a correction in one frame, more
+    than its one write-back slot drains: the write-back queue fills, client writes kill
+    entries, and wb_drop is the model's in every cycle (the bench compares every output); with
+    TMR, replica upsets of the queue as well."""
+    bench = Bench(dut, seed=151)
+    await bench.start()
+    depth, code_w, frame_len = bench.depth, bench.code_w, bench.frame_len
+    rng = random.Random(1511)
+    pool = list(range(depth // 2, depth // 2 + 8))
+    pick = lambda rng: rng.choice(pool)  # noqa: E731
+    bench.wr.random_traffic(pick, gap_max=8)
+    bench.rd.random_traffic(pick, gap_max=0)
+
+    def upset_bits():
+        return rng.sample(range(code_w), 2 if rng.random() < 0.1 else 1)
+
+    cycles = 4000
+    start = bench.bench_cycle + 1
+    if bench.tmr:
+        for offset in range(11, cycles, 37):
+            bench.upset_at(start + offset, QUEUE_TMR, rng.randrange(3),
+                           rng.randrange(len(bench.handle(QUEUE_TMR)) // 3))
+    # The sweep paused twice: the queue still drains, and fills from client reads alone.
+    for low in (1200, 2900):
+        bench.at(start + low, lambda hooked: setattr(hooked, "scrub_en", 0))
+        bench.at(start + low + 160, lambda hooked: setattr(hooked, "scrub_en", 1))
+    full_cycles = 0
+    upsets = 0
+    seen_request = None
+    for _ in range(cycles):
+        # Upsets land at the start of the coming cycle, before its memory access; a request is
+        # read from memory in the cycle after its grant, a scrub word two frames on.
+        request = bench.rd.current
+        if request is not None and request is not seen_request:
+            seen_request = request
+            if rng.random() < 0.8:
+                bench.sram.flip_now(request["addr"], upset_bits())
+                upsets += 1
+        coming = bench.spec_cycle + 1
+        if coming % frame_len == 0 and bench.scrub_en and rng.random() < 0.8:
+            bench.sram.flip_now((bench.model.ptr + 2) % depth, upset_bits())
+            upsets += 1
+        if rng.random() < 0.1:
+            bench.sram.flip_now(rng.choice(pool), upset_bits())
+            upsets += 1
+        await bench.one_cycle()
+        if len(bench.model.queue.entries) == WB_QUEUE_DEPTH:
+            full_cycles += 1
+    await bench.drain()
+    drops = bench.pulses("wb_drop")
+    predicted = bench.events("drop")
+    by_source = {"client": 0, "scrub": 0}
+    for event in bench.events("corr"):
+        by_source["scrub" if event[3] else "client"] += 1
+    dut._log.info("queue fill: %d cycles, %d memory upsets, %d corrections (%d client, %d "
+                  "scrub), %d enqueued, %d write-backs, queue full at %d cycle ends, %d wb_drop "
+                  "(model %d)", cycles, upsets, sum(by_source.values()), by_source["client"],
+                  by_source["scrub"], len(bench.events("enqueue")),
+                  len(bench.events("writeback_issue")), full_cycles, len(drops), len(predicted))
+    assert len(drops) == len(predicted), f"{len(drops)} wb_drop pulses, model {len(predicted)}"
+    # The run must have done what it is for: the queue full for long stretches and overflowing.
+    assert len(drops) >= 80, f"only {len(drops)} wb_drop pulses: the queue rarely overflowed"
+    assert full_cycles >= 400, f"the queue was full at only {full_cycles} cycle ends"
+    assert by_source["client"] > 250 and by_source["scrub"] > 250, by_source
+    bench.finish("queue fill random")
 
 
 @cocotb.test()

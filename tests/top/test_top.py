@@ -20,7 +20,7 @@ DROP_CASES = {
                                   "changed read address: no rd_gnt in spec cycles"],
 }
 HAZARDS = ["test_write_cancels_writeback", "test_double_error_then_overwrite",
-           "test_two_errors_one_frame", "test_queue_overflow"]
+           "test_two_errors_one_frame", "test_queue_overflow", "test_queue_fill_random"]
 # Tests that hold for any legal parameter set.
 GENERIC = ["test_write_then_read", "test_random_traffic", "test_single_bit_upsets",
            "test_double_bit_upsets", "test_upsets_mid_frame", "test_write_inject",
