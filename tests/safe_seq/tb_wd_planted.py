@@ -11,7 +11,7 @@ import cocotb
 
 from safe_seq.wd_bench import Bench
 from safe_seq.wd_model import (CAUSE_SEQ_ILLEGAL, SEEN_ILLEGAL, ST_ENTRY_RAMP, ST_ENTRY_RESET,
-                               ST_LATCHED, ST_RUN, ST_SAFE, ST_WARN, STATE_NAMES)
+                               ST_LATCHED, ST_RUN, ST_SAFE, ST_WARN, STATE_NAMES, decode)
 from safe_seq.wd_stim import RandomTraffic, back_to_run, enter, fresh_run, kick, until_state
 
 SEED = 97
@@ -19,6 +19,7 @@ STATE = "u_seq.u_state_tmr"
 STEP = "u_seq.u_step_tmr"
 HV = "u_seq.u_hv_tmr"
 COUNT = "u_cause.u_count_tmr"
+OUT = "u_seq.u_out_tmr"
 FIRST = "u_cause.u_first_tmr"
 LAST = "u_cause.u_last_tmr"
 SEEN = "u_cause.u_seen_tmr"
@@ -40,6 +41,21 @@ def expect(got, where, **values):
     assert not wrong, f"{where}: (got, specified) {wrong}"
 
 
+def outputs_of(state, hv_on):
+    """The specification's output table: the four registered outputs in a state."""
+    hv_en, readout_en, ctrl_rst_n, warn = {
+        ST_RUN: (hv_on, 1, 1, 0), ST_WARN: (hv_on, 1, 1, 1), ST_ENTRY_RAMP: (0, 1, 1, 0),
+        ST_ENTRY_RESET: (0, 0, 0, 0), ST_SAFE: (0, 0, 1, 0), ST_LATCHED: (0, 0, 0, 0)}[state]
+    return dict(hv_en=hv_en, readout_en=readout_en, ctrl_rst_n=ctrl_rst_n, warn=warn)
+
+
+async def plant_state(bench, state):
+    """A legal state planted with the output register's value for it, so that the outputs agree
+    with the state and only the rule of the jump itself is broken."""
+    bench.load_at(bench.cycle + 1, OUT, decode(state, 0))
+    return await plant(bench, STATE, state)
+
+
 async def plant(bench, path, value):
     """value in every replica of the register at path, in the coming cycle; returns its
     outputs."""
@@ -49,11 +65,12 @@ async def plant(bench, path, value):
 
 @cocotb.test()
 async def illegal_state_every_state(dut):
-    """Codes 6 and 7 planted in every state: in that cycle the outputs of ENTRY_RAMP (high voltage
-    off, readout on, controller released, no warning) and the code itself on seq_state; in the
-    next cycle ENTRY_RAMP with the illegal-state cause recorded, and SAFE_ENTRY runs in full to
-    SAFE, or to LATCHED when planted in LATCHED (repeat count at the limit). Fault inputs and
-    kicks in the illegal cycle are not seen."""
+    """Codes 6 and 7 planted in every state: in that cycle the code on seq_state and the outputs
+    the output register holds, those of the state planted over; in the next cycle ENTRY_RAMP and
+    its outputs (high voltage off, readout on, controller released, no warning) with the
+    illegal-state cause recorded, and SAFE_ENTRY runs in full to SAFE, or to LATCHED when planted
+    in LATCHED (repeat count at the limit). Fault inputs and kicks in the illegal cycle are not
+    seen."""
     bench = await new_bench(dut, SEED)
     prm = bench.params
     model = bench.model
@@ -65,13 +82,15 @@ async def illegal_state_every_state(dut):
             await fresh_run(bench)
             await enter(bench, state)
             repeat = model.repeat
+            held = outputs_of(state, model.hv_on)
             bench.load_at(bench.cycle + 1, STATE, code)
             got = await bench.step(dict(kick(model.expected_key), fault_in=prm.fault_mask,
                                         safe_req=1, cause_clr=1))
             where = f"code {code} planted in {STATE_NAMES[state]}"
-            expect(got, where, seq_state=code, hv_en=0, readout_en=1, ctrl_rst_n=1, warn=0)
+            expect(got, where, seq_state=code, **held)
             got = await bench.step()
-            expect(got, where + ", next cycle", seq_state=ST_ENTRY_RAMP, hv_en=0,
+            expect(got, where + ", next cycle", seq_state=ST_ENTRY_RAMP,
+                   **outputs_of(ST_ENTRY_RAMP, 0),
                    last_cause=CAUSE_SEQ_ILLEGAL, first_cause=CAUSE_SEQ_ILLEGAL,
                    cause_seen=1 << SEEN_ILLEGAL, fault_count=1, repeat_count=repeat)
             await until_state(bench, (ST_ENTRY_RESET,))
@@ -142,7 +161,7 @@ async def trip_safe_left(dut):
     bench = await new_bench(dut, SEED + 3)
     await enter(bench, ST_SAFE)
     await bench.step()
-    got = await plant(bench, STATE, ST_RUN)
+    got = await plant_state(bench, ST_RUN)
     expect(got, "RUN planted in SAFE", seq_state=ST_RUN, readout_en=1)
     await bench.run(3)
 
@@ -153,7 +172,7 @@ async def trip_latched_left(dut):
     bench = await new_bench(dut, SEED + 4)
     await enter(bench, ST_LATCHED)
     await bench.step()
-    got = await plant(bench, STATE, ST_SAFE)
+    got = await plant_state(bench, ST_SAFE)
     expect(got, "SAFE planted in LATCHED", seq_state=ST_SAFE, ctrl_rst_n=1)
     await bench.run(3)
 
@@ -186,11 +205,26 @@ async def trip_reset_short(dut):
 
 @cocotb.test()
 async def trip_hv_without_command(dut):
-    """The high-voltage flag planted in RUN: hv_en rises without a command."""
+    """The high-voltage flag planted in RUN with the output register's high-voltage bit: hv_en
+    rises without a command."""
     bench = await new_bench(dut, SEED + 7)
     await bench.run(2)
+    bench.load_at(bench.cycle + 1, OUT, decode(ST_RUN, 1))
     got = await plant(bench, HV, 1)
     expect(got, "HV planted in RUN", hv_en=1, seq_state=ST_RUN)
+    await bench.run(3)
+
+
+@cocotb.test()
+async def trip_hv_flag_alone(dut):
+    """The high-voltage flag alone planted in RUN: hv_en follows from the next cycle, so in the
+    planted cycle the output is not the flag."""
+    bench = await new_bench(dut, SEED + 14)
+    await bench.run(2)
+    got = await plant(bench, HV, 1)
+    expect(got, "HV flag planted in RUN", hv_en=0, seq_state=ST_RUN)
+    got = await bench.step()
+    expect(got, "the cycle after", hv_en=1, seq_state=ST_RUN)
     await bench.run(3)
 
 
@@ -212,7 +246,7 @@ async def trip_latched_entered(dut):
     await enter(bench, ST_ENTRY_RESET)
     await until_state(bench, (ST_SAFE,))
     assert bench.model.repeat < bench.params.repeat_limit
-    got = await plant(bench, STATE, ST_LATCHED)
+    got = await plant_state(bench, ST_LATCHED)
     expect(got, "LATCHED planted after ENTRY_RESET", seq_state=ST_LATCHED, ctrl_rst_n=0)
     await bench.run(3)
 

@@ -68,7 +68,9 @@ async def random_traffic(dut):
             traffic.rates.update(fault=0.01, safe_req=0.002, bad_kick=0.01, cmd=0.04, clear=0.01)
             traffic.kick_prob = 1.0
         bench.traffic = traffic
-        end = bench.cycle + PHASE_CYCLES
+        # A storm lasts long enough for REPEAT_LIMIT episodes, each a full safe entry and exit.
+        end = bench.cycle + (PHASE_CYCLES if kind != "storm" else
+                             max(PHASE_CYCLES, 80 * prm.repeat_limit))
         while bench.cycle < end:
             if prm.tmr_ctrl and rng.random() < 0.03:
                 choices = [reg for reg in registers if reg[0] != last_upset]

@@ -95,6 +95,7 @@ TRIPS = {
     "trip_readout_early": "u_wd_formal_props_chk.a_readout_after_ramp",
     "trip_reset_short": "u_wd_formal_props_chk.a_ctrl_rst_time",
     "trip_hv_without_command": "u_wd_top_chk.a_hv_rise",
+    "trip_hv_flag_alone": "u_wd_top_chk.a_hv_flag",
     "trip_count_jump": "u_wd_top_chk.a_count_step",
     "trip_latched_entered": "u_wd_top_chk.a_latched_entry",
     "trip_first_cause": "u_wd_top_chk.a_first_cause",

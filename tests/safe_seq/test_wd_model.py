@@ -236,15 +236,21 @@ def test_hv_command_rules():
 
 
 def test_illegal_state():
-    model = make(prescale=1, time_w=4)
-    drv = Driver(model, ramp_ticks=0, reset_ticks=0)
+    """Planted in SAFE: the outputs stay SAFE's in that cycle, ENTRY_RAMP's from the next."""
+    model = make(prescale=1, time_w=4, repeat_limit=2)
+    drv = Driver(model, warn_ticks=0, ramp_ticks=0, reset_ticks=0)
+    drv.step(safe_req=1)
+    assert states(drv.run(4)) == [ST_WARN, ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_SAFE]
     model.load("u_seq.u_state_tmr", 6)
     out = drv.step()
     assert out["seq_state"] == 6 and (out["hv_en"], out["readout_en"], out["ctrl_rst_n"]) == \
-        (0, 1, 1)
+        (0, 0, 1)
     info = drv.trace[-1][1]
     assert info.code == CAUSE_SEQ_ILLEGAL and info.cause_set == 1 << SEEN_ILLEGAL
-    assert states(drv.run(3)) == [ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_SAFE]
+    out = drv.step()
+    assert out["seq_state"] == ST_ENTRY_RAMP and (out["readout_en"], out["ctrl_rst_n"]) == \
+        (1, 1)
+    assert states(drv.run(2)) == [ST_ENTRY_RESET, ST_SAFE]
 
 
 def test_counter_saturates():

@@ -39,6 +39,24 @@ SEEN_ILLEGAL = 4
 SEEN_FAULT_BASE = 5
 NUM_CAUSE_FIXED = 5
 
+# The output register {hv_en, readout_en, ctrl_rst_n, warn} (specification, "Sequencer"):
+# hv_en in bit 3; its reset value is RUN's with the high voltage off.
+OUT_HV, OUT_READOUT, OUT_CTRL_RST_N, OUT_WARN = 3, 2, 1, 0
+OUT_W = 4
+
+
+def decode(state, hv_on):
+    """The output register's value for a state (never illegal as a next state) and flag."""
+    hv_en = hv_on if state in WATCHED_STATES else 0
+    readout_en = int(state in (ST_RUN, ST_WARN, ST_ENTRY_RAMP))
+    ctrl_rst_n = int(state not in (ST_ENTRY_RESET, ST_LATCHED))
+    warn = int(state == ST_WARN)
+    return (hv_en << OUT_HV) | (readout_en << OUT_READOUT) | (ctrl_rst_n << OUT_CTRL_RST_N) | \
+        (warn << OUT_WARN)
+
+
+OUT_RESET = decode(ST_RUN, 0)
+
 DEFAULT_KEYS = dict(key_a=0x5AA5, key_b=0xA55A, exit_key=0x3C96, hv_key=0x96C3,
                     ground_key=0xC33C)
 
@@ -136,7 +154,8 @@ class Params:
         regs += [("u_window.u_ticks_tmr", self.time_w), ("u_window.u_key_tmr", 1),
                  ("u_seq.u_state_tmr", STATE_W), ("u_seq.u_step_tmr", self.time_w),
                  ("u_seq.u_repeat_tmr", self.repeat_w), ("u_seq.u_hv_tmr", 1),
-                 ("u_seq.u_fatal_tmr", 1), ("u_cause.u_first_tmr", CAUSE_W),
+                 ("u_seq.u_fatal_tmr", 1), ("u_seq.u_out_tmr", OUT_W),
+                 ("u_cause.u_first_tmr", CAUSE_W),
                  ("u_cause.u_last_tmr", CAUSE_W), ("u_cause.u_seen_tmr", self.num_cause),
                  ("u_cause.u_count_tmr", self.count_w)]
         return regs
@@ -204,6 +223,7 @@ REGISTER_ATTRS = {"u_prescaler.gen_count.u_presc_tmr": "presc", "u_window.u_tick
                   "u_window.u_key_tmr": "key_sel", "u_seq.u_state_tmr": "state",
                   "u_seq.u_step_tmr": "step_ticks", "u_seq.u_repeat_tmr": "repeat",
                   "u_seq.u_hv_tmr": "hv_on", "u_seq.u_fatal_tmr": "fatal",
+                  "u_seq.u_out_tmr": "out",
                   "u_cause.u_first_tmr": "first", "u_cause.u_last_tmr": "last",
                   "u_cause.u_seen_tmr": "seen", "u_cause.u_count_tmr": "count"}
 
@@ -231,6 +251,7 @@ class SafeSeqModel:
         self.repeat = 0
         self.hv_on = 0
         self.fatal = 0
+        self.out = OUT_RESET
         self.first = CAUSE_NONE
         self.last = CAUSE_NONE
         self.seen = 0
@@ -247,12 +268,12 @@ class SafeSeqModel:
                 f"rep={self.repeat} hv={self.hv_on} fatal={self.fatal}")
 
     def outputs(self):
-        state = self.state
-        hv_en = self.hv_on if state in WATCHED_STATES else 0
-        readout_en = int(state in (ST_RUN, ST_WARN, ST_ENTRY_RAMP) or state in ILLEGAL_STATES)
-        ctrl_rst_n = int(state not in (ST_ENTRY_RESET, ST_LATCHED))
-        return dict(hv_en=hv_en, readout_en=readout_en, ctrl_rst_n=ctrl_rst_n,
-                    warn=int(state == ST_WARN), seq_state=state, repeat_count=self.repeat,
+        """The four control outputs come from the output register, the rest from the voted
+        registers themselves."""
+        out = self.out
+        return dict(hv_en=out >> OUT_HV & 1, readout_en=out >> OUT_READOUT & 1,
+                    ctrl_rst_n=out >> OUT_CTRL_RST_N & 1, warn=out >> OUT_WARN & 1,
+                    seq_state=self.state, repeat_count=self.repeat,
                     first_cause=self.first, last_cause=self.last, cause_seen=self.seen,
                     fault_count=self.count)
 
@@ -414,6 +435,7 @@ class SafeSeqModel:
             step_ticks, key_sel
         self.state, self.repeat, self.fatal, self.hv_on = next_state, next_repeat, next_fatal, \
             hv_on
+        self.out = decode(next_state, hv_on)
         self.first, self.last, self.seen, self.count = first, last, seen, count
         self.info = info
         return out

@@ -201,9 +201,14 @@ class RandomTraffic:
         if rng.random() < rates["clear"]:
             pins["cause_clr"] = 1
         if state in (ST_SAFE, ST_LATCHED) and rng.random() < 0.1:
+            # The command of the state with its key half of the time, so that SAFE and LATCHED
+            # are left after some twenty cycles; else any command with any key.
             name = "exit" if state == ST_SAFE else "ground"
-            pins.update(cmd(rng.choice([name, name, "exit", "ground", "hv_on"]),
-                            rng.choice(prm.keys() + list(STRAY_KEYS))))
+            key = prm.exit_key if state == ST_SAFE else prm.ground_key
+            if rng.random() < 0.5:
+                name = rng.choice([name, "exit", "ground", "hv_on"])
+                key = rng.choice(prm.keys() + list(STRAY_KEYS))
+            pins.update(cmd(name, key))
         elif rng.random() < rates["cmd"]:
             name = rng.choice(["exit", "hv_on", "ground"])
             key = rng.choice(prm.keys() + [rng.getrandbits(16)])

@@ -48,7 +48,9 @@ module wd_top_chk
     input logic                      flt_all_event_c,
     input logic                      flt_seq_fatal_c,
     input cause_t                    flt_cause_code_c,
-    input logic      [NUM_CAUSE-1:0] flt_cause_set_c
+    input logic      [NUM_CAUSE-1:0] flt_cause_set_c,
+    // The sequencer's high-voltage flag, for the output rule.
+    input logic                      seq_hv_on_q
 );
 
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
@@ -131,6 +133,13 @@ module wd_top_chk
       state_q != ST_LATCHED && seq_state == ST_LATCHED |->
       state_q == ST_ENTRY_RESET && repeat_count == REPEAT_W'(REPEAT_LIMIT))
   else $error("wd_top_chk: LATCHED entered other than from ENTRY_RESET at the repeat limit");
+
+  // The registered outputs are the output table's row of the state in every cycle; a state
+  // planted into every replica breaks this (and the rules that name the state) in its own cycle.
+  a_hv_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      hv_en == (watched && seq_hv_on_q))
+  else $error("wd_top_chk: hv_en is not the high-voltage flag in RUN and WARN");
 
   a_warn_state :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) warn == in_warn)
@@ -374,4 +383,7 @@ bind safe_seq wd_top_chk #(
     .EXIT_KEY    (EXIT_KEY),
     .HV_KEY      (HV_KEY),
     .GROUND_KEY  (GROUND_KEY)
-) u_wd_top_chk (.*);
+) u_wd_top_chk (
+    .seq_hv_on_q(u_seq.hv_on_q),
+    .*
+);
