@@ -129,6 +129,8 @@ spec_hist_TB_HDL := $(wildcard tests/spec_hist/hdl/*.sv)
 # Gate-level tests of the routed netlist (release check).
 spec_hist_GATE_TESTS := tests/gate/test_gate_spec_hist.py
 GATE_BLOCKS += spec_hist
+spec_hist_FORMAL := $(addprefix tests/spec_hist/formal/,sh_block.sby sh_count.sby sh_tmr.sby)
+FORMAL_BLOCKS += spec_hist
 
 # Files a block's lint reads: design, checkers and bench-side HDL.
 block_files = $(shell grep -hv '^\#' $($(1)_RTL) $($(1)_CHK)) $($(1)_TB_HDL) $($(1)_SYSTEM_HDL)
