@@ -35,24 +35,28 @@ module sh_formal_block
 
   localparam count_t COUNT_MAX = '1;
 
-  logic                              in_ready;
+  // The readout stream, the error reports and the status outputs take no
+  // part in these properties.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              out_valid;
   logic      [WORD_W-1:0]            out_data;
   logic                              out_uncorr;
   logic                              out_last;
+  logic                              corr_pulse;
+  logic                              uncorr_pulse;
+  logic                              err_bank;
+  logic      [ BIN_W-1:0]            err_bin;
+  logic                              swap_pending;
+  logic                              tmr_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              in_ready;
   logic      [       1:0]            rd_en;
   logic      [       1:0][BIN_W-1:0] rd_addr;
   codeword_t [       1:0]            rd_data;
   logic      [       1:0]            wr_en;
   logic      [       1:0][BIN_W-1:0] wr_addr;
   codeword_t [       1:0]            wr_data;
-  logic                              corr_pulse;
-  logic                              uncorr_pulse;
-  logic                              err_bank;
-  logic      [ BIN_W-1:0]            err_bin;
   logic                              acc_bank;
-  logic                              swap_pending;
-  logic                              tmr_err;
 
   spec_hist #(
       .VALUE_W    (VALUE_W),
@@ -375,6 +379,8 @@ module sh_formal_block
       || ((shadow_q == '0) && (exp_valid_q == '0)
           && ((state == STATE_INIT) || (ptr <= watch_bin) || (word_q == '0))));
 
+  // DRAIN's ptr counts down from DRAIN_CYCLES - 1 after the swap: with ptr
+  // p the old bank's last token is at least STAGE_W - p stages on.
   h_drained :
   assert property (@(posedge clk) !rst_n || !watch_ro_bank
       || ((state == STATE_DRAIN) ? ((exp_valid_q & TRACK_DEPTH'((1 << (STAGE_W - 32'(ptr))) - 1)) == '0)
