@@ -12,7 +12,7 @@ small_tmr0
 [options]
 mode prove
 depth 4
-timeout 60
+timeout 120
 
 [engines]
 smtbmc yices

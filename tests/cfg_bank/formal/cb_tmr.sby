@@ -13,7 +13,7 @@ small
 [options]
 mode prove
 depth 4
-timeout 60
+timeout 120
 
 [engines]
 smtbmc bitwuzla

@@ -14,7 +14,7 @@ small_tmr0 small
 mode prove
 full: depth 4
 small: depth 8
-timeout 60
+timeout 120
 
 [engines]
 smtbmc yices

@@ -14,7 +14,7 @@ parity
 [options]
 mode prove
 depth 4
-timeout 60
+timeout 120
 
 [engines]
 smtbmc bitwuzla

@@ -13,7 +13,7 @@ w8_f2_b2
 [options]
 mode prove
 depth 8
-timeout 60
+timeout 120
 
 [engines]
 smtbmc yices

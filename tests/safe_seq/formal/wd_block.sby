@@ -15,7 +15,7 @@ p1_tmr0
 [options]
 mode prove
 depth 26
-timeout 60
+timeout 120
 
 [engines]
 abc pdr

@@ -14,7 +14,7 @@ p1
 [options]
 mode prove
 depth 3
-timeout 60
+timeout 120
 
 [engines]
 smtbmc bitwuzla

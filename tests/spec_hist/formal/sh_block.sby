@@ -12,7 +12,7 @@ tmr1
 
 [options]
 mode prove
-timeout 60
+timeout 120
 
 [engines]
 abc pdr

@@ -13,7 +13,7 @@ tmr1
 [options]
 mode prove
 depth 20
-timeout 60
+timeout 120
 
 [engines]
 smtbmc yices

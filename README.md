@@ -10,13 +10,17 @@ specification, file list, checkers, tests and layout settings.
 |---|---|---|---|---|
 | nibble_scrub | Hsiao SEC-DED engine with background scrubbing, TMR control state, initialization sweep | [doc/spec.rst](doc/spec.rst) | `rtl/rtl.f`, `rtl/chk.f` | `tests/model`, `tests/unit`, `tests/top`, `tests/formal`, `tests/mutants`, `tests/gate` |
 | evt_builder | packs detector hits into 32-bit buffer words, writes them through nibble_scrub's write port | [doc/evt_builder.rst](doc/evt_builder.rst) | `rtl/evt_builder/evt_builder.f`, `rtl/evt_builder/chk/chk.f` | `tests/evt_builder` (proofs in `tests/evt_builder/formal`), `tests/gate/test_gate_evt_builder.py` |
-| isqrt | pipelined non-restoring integer square root with valid/ready | [doc/isqrt.rst](doc/isqrt.rst) | `rtl/isqrt/isqrt.f`, `rtl/isqrt/chk/chk.f` | `tests/isqrt`, `tests/gate/test_gate_isqrt.py` |
-| cfg_bank | APB4 configuration register bank in TMR with voter refresh, write lock and upset monitor | [doc/cfg_bank.rst](doc/cfg_bank.rst) | `rtl/cfg_bank/cfg_bank.f`, `rtl/cfg_bank/chk/chk.f` | `tests/cfg_bank`, `tests/gate/test_gate_cfg_bank.py` |
+| isqrt | pipelined non-restoring integer square root with valid/ready and a registered two-entry output buffer | [doc/isqrt.rst](doc/isqrt.rst) | `rtl/isqrt/isqrt.f`, `rtl/isqrt/chk/chk.f` | `tests/isqrt` (proofs in `formal/`), `tests/gate/test_gate_isqrt.py` |
+| cfg_bank | APB4 configuration register bank in TMR with voter refresh, write lock and upset monitor | [doc/cfg_bank.rst](doc/cfg_bank.rst) | `rtl/cfg_bank/cfg_bank.f`, `rtl/cfg_bank/chk/chk.f` | `tests/cfg_bank` (proofs in `formal/`), `tests/gate/test_gate_cfg_bank.py` |
+| safe_seq | windowed watchdog and safe-mode sequencer for the readout controller (high voltage, readout enable, controller reset), all state in TMR | [doc/safe_seq.rst](doc/safe_seq.rst) | `rtl/safe_seq/safe_seq.f`, `rtl/safe_seq/chk/chk.f` | `tests/safe_seq` (proofs in `formal/`), `tests/gate/test_gate_safe_seq.py` |
+| hk_uart | housekeeping-telemetry framer: snapshot of 16-bit words and pulse counters, CRC-16/CCITT-FALSE frame, UART with fractional baud divisor | [doc/hk_uart.rst](doc/hk_uart.rst) | `rtl/hk_uart/hk_uart.f`, `rtl/hk_uart/chk/chk.f` | `tests/hk_uart` (proofs in `formal/`), `tests/gate/test_gate_hk_uart.py` |
+| spec_hist | energy-spectrum histogrammer: one event per cycle into Hsiao-coded bin counters in two external 1R1W SRAM banks, hazard forwarding, double-buffered periods with read-and-clear readout | [doc/spec_hist.rst](doc/spec_hist.rst) | `rtl/spec_hist/spec_hist.f`, `rtl/spec_hist/chk/chk.f` | `tests/spec_hist` (proofs in `formal/`), `tests/gate/test_gate_spec_hist.py` |
 
 The triple-modular-redundancy primitives (`ns_tmr_reg`, `ns_majority`, with
 their package `ns_tmr_pkg`) live in `rtl/common/` and are listed in every
-block's file list that uses them. The watchdog/safe-mode sequencer and the
-housekeeping UART framer are not built yet.
+block's file list that uses them. spec_hist reuses nibble_scrub's Hsiao
+encoder and decoder (`rtl/ns_hsiao_enc.sv`, `rtl/ns_hsiao_dec.sv` and the code
+functions of `rtl/ns_pkg.sv`) through its file list; nothing is copied.
 
 ## nibble_scrub
 
@@ -51,9 +55,9 @@ fixed frame of slots:
 | `rtl/<block>/` | a companion block, its file list `<block>.f` and its checkers in `chk/` |
 | `tests/model/`, `tests/unit/`, `tests/top/` | nibble_scrub's Python reference model (Hsiao code, write-back queue, SRAM, cycle-accurate top) and its cocotb benches |
 | `tests/formal/` | SymbiYosys harnesses and task files of nibble_scrub's proofs |
-| `tests/mutants/` | the mutant table (deliberate test bugs, planted only in copies of `rtl/`) and its runner |
+| `tests/mutants/` | one mutant table per block, `<block>.tsv` (deliberate test bugs, planted only in copies of `rtl/`), the candidate lines each was drawn from (`<block>_candidates.txt`, made by `candidates.py`), and the runner |
 | `tests/gate/` | gate-level tests of the routed netlists (release check): `test_gate.py` for nibble_scrub, `test_gate_<block>.py` for a companion (through `gate_runner.py`) |
-| `tests/<block>/` | a companion block's model and benches (evt_builder's proofs in `formal/`) |
+| `tests/<block>/` | a companion block's model and benches, its proofs in `formal/` |
 | `tests/cases/`, `tests/fixtures/` | test inputs written here / taken from elsewhere; none are needed yet, every stimulus comes from fixed seeds in the benches |
 | `doc/` | the specifications |
 | `flow/` | Yosys elaboration check, coverage merge, layout sign-off check, and per block the OpenROAD flow settings and timing constraints for sky130hd (`flow/config.mk` and `flow/constraint.sdc` are nibble_scrub's, `flow/<block>/` the others') |
@@ -85,10 +89,10 @@ Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 |---|---|
 | `make lint` | for every block at each of its parameter sets: `verilator --lint-only -Wall` and slang (warnings as errors, never-assigned variables flagged) on the design with its checkers; `verible-verilog-format --verify` on every SystemVerilog file. Each waiver is a comment with its reason on its line. |
 | `make test` | every pytest file of every block: the models' own tests and all cocotb benches on Verilator, assertions on, from random initial flop values, fixed seeds. Every build is instrumented for coverage. |
-| `make coverage` | runs `make test` once; for each block (nibble_scrub, evt_builder, isqrt, cfg_bank) merges the coverage data of its builds with `verilator_coverage`, keeps the points of its own design and checker files, and fails below 90 % of line points or of branch points, or if any cover property of its specification's test plan was never hit (`flow/coverage.py`) |
+| `make coverage` | runs `make test` once; for each block merges the coverage data of its builds with `verilator_coverage`, keeps the points of its own design and checker files, and fails below 90 % of line points or of branch points, or if any cover property of its specification's test plan was never hit (`flow/coverage.py`) |
 | `make elab` | `flow/elab.tcl` in Yosys for every block at each parameter set: no latch, no combinational loop, no undriven or multiply driven net (`check -assert`), and every TMR register still holds three replicas and three voters after flattened synthesis |
-| `make formal` | the SymbiYosys proofs of nibble_scrub (`tests/formal/*.sby`) and evt_builder (`tests/evt_builder/formal/*.sby`), one sby run per task with a time limit; fails unless every task's status says PASS |
-| `make mutants` | each of the 30 faults of `tests/mutants/nibble_scrub.tsv` planted in its own copy of `rtl/` and run against its test; a build error, time-out or stale line is no kill |
+| `make formal` | the SymbiYosys proofs of every block (`tests/formal/*.sby` for nibble_scrub, `tests/<block>/formal/*.sby`), one sby run per task with a time limit, the tasks of a block side by side on the cores; fails unless every task's status says PASS |
+| `make mutants` | first runs every test a table names on the unmodified RTL and stops unless each passes; then each of the 30 faults of every block's table (`tests/mutants/<block>.tsv`) planted in its own copy of `rtl/` and run against its test, all blocks in one pool of workers; a build error, time-out or stale line is no kill; a waiver must name an eqy proof in `tests/mutants/proofs/`, which the runner runs (no table holds a waiver) |
 | `make pnr` | the OpenROAD flow on sky130hd for every block, then `flow/pnr_check.py` on its reports (release check, not part of CI) |
 | `make gate` | each block's gate-level tests (`tests/gate`) on the netlist `make pnr` routed, in Icarus with the sky130hd cell models (release check, not part of CI) |
 
@@ -130,14 +134,28 @@ Companion blocks:
 | evt_builder | worst hit strobe to `wr_req` | 383 cycles (specification's bound at the defaults) | 316 cycles, also through nibble_scrub | `make test-evt_builder` |
 | evt_builder | sustained rate without loss | one word per nibble_scrub frame | 0.938 words per frame at 15 hits per 16 frames, 0.9998 at one hit per frame, no loss | `make test-evt_builder` |
 | isqrt | results | exact against `math.isqrt` | all 65,536 radicands at `RADICAND_W` 16 (six builds), corner and random values at 32 and 64 | `make test-isqrt` |
-| isqrt | throughput with `out_ready` high | one result per cycle | 1.000 | `make test-isqrt` |
-| isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | equal for every result, stalls subtracted | `make test-isqrt` |
+| isqrt | throughput with `out_ready` high | one result per cycle | 1.000, also right after back-pressure (`in_ready` high again the cycle after `out_ready`) | `make test-isqrt` |
+| isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | every result in its specified cycle; equal to the latency for every result at full rate | `make test-isqrt` |
 | cfg_bank | single-replica upset in every configuration and lock bit | no output change, sticky bit set, counted once | all 514 bits at the defaults | `make test-cfg_bank` |
 | cfg_bank, evt_builder | TMR replicas after flattened synthesis | 3 replicas, 3 voters | 18 and 9 registers intact | `make elab` |
 | evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.97 % (580 of 592), branches 100 % (174 of 174), 50 of 50 cover points | `make coverage-evt_builder` |
 | isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,170 of 1,170), branches 99.53 % (848 of 852), 39 of 39 cover points | `make coverage-isqrt` |
 | cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage-cfg_bank` |
 | evt_builder | key control properties | proved | 12 properties, 14 SymbiYosys tasks, all PASS (unbounded, k-induction), at reduced and full sizes | `make formal-evt_builder` |
+| isqrt | key properties | proved | handshake rules, no result lost or created, results in order with their tags, root and remainder exact: 4 tasks at `RADICAND_W` 8, all PASS | `make formal-isqrt` |
+| cfg_bank | key properties | proved | writes within mask and lanes, no change on `pslverr`, lock by the key rule, one replica upset changes no output, sticky bit at the next edge: 5 tasks, all PASS | `make formal-cfg_bank` |
+| safe_seq | timed states | `T * PRESCALE + 1` cycles each (specification) | exact at `PRESCALE` 3, at 1 with `T` 65,535 (65,536 cycles) and at 50,000 with `T` 1 (50,001 cycles); every SAFE_ENTRY edge at its stated cycle | `make test-safe_seq` |
+| safe_seq | single-replica upsets | no output change | every replica bit of all 13 TMR registers in all 6 states: 1,638 upsets at the defaults, 954 at `PRESCALE` 3, none changed an output | `make test-safe_seq` |
+| safe_seq | key properties | proved | high voltage only in RUN and WARN, readout off only after the ramp-down time, controller reset exactly in ENTRY_RESET and LATCHED and for the reset time, SAFE left only after a correct exit, one replica upset changes no output: 5 tasks, all PASS | `make formal-safe_seq` |
+| hk_uart | baud rate at 50 MHz | within 0.5 % of nominal, each bit within one clock of the others | 9,600: +0.0005 % (bits 5,208/5,209 cycles); 57,600: -0.0002 % (868/869); 115,200: +0.0064 % (434); 230,400: +0.0064 % (217) | `make test-hk_uart` |
+| hk_uart | frames | every byte as the frame model, CRC as `binascii.crc_hqx` | every frame of every test decoded by the bench's receiver model and checked; every pulse counted once | `make test-hk_uart` |
+| hk_uart | single-replica upsets | no byte on the line changed | all 327 replica bits at the defaults: `uart_tx` and `busy` unchanged, `tmr_err` one cycle later | `make test-hk_uart` |
+| hk_uart | key properties | proved | line idle high outside a frame, every pulse counted once at a reduced counter width, one replica upset changes no output: 5 tasks, all PASS | `make formal-hk_uart` |
+| spec_hist | sustained rate | one event per cycle, no loss | 1.000 events per cycle, none lost or doubled: the same bin 4,000 times in a row in both banks, a bin repeating at every distance 1 to 6, uniform, peak, burst and dense-repeat streams | `make test-spec_hist` |
+| spec_hist | readout of a full bank | `NUM_BINS` + header words cycles without stalls | 1,032 cycles (20.64 us at 50 MHz); words plus stalls exactly with back-pressure | `make test-spec_hist` |
+| spec_hist | pipeline | count on the write pins 4 cycles after acceptance, visible in the RAM from the fifth (specification) | as specified in every test | `make test-spec_hist` |
+| spec_hist | key properties | proved | no count lost or doubled through the hazard unit, no accumulation access to the readout bank, one replica upset changes no output: 5 tasks at `VALUE_W` 4, `NUM_BINS` 8, `BIN_COUNT_W` 8, all PASS | `make formal-spec_hist` |
+| every block | mutants | 30, each killed or at most two waived | 30 of 30 killed for each of the seven blocks, none waived | `make mutants` |
 
 Companion coverage exclusions, each a marked region with its reason on its
 line: the constant functions of `eb_pkg`, `sq_pkg` and `cb_pkg` and the
@@ -157,13 +175,34 @@ block's constraint file sets them):
 
 | block | routed | router DRC | setup slack slow / fast | hold slack slow / fast | cells (of them tap cells) | flops | by |
 |---|---|---|---|---|---|---|---|
-| nibble_scrub | 3,496 nets, none unrouted | 0 | +4.755 / +6.521 ns | +0.614 / +0.118 ns | 4,781 (1,357) | 730 | `make pnr-nibble_scrub` |
-| evt_builder | 13,236 nets, none unrouted | 0 | +1.345 / +10.067 ns | +1.225 / +0.306 ns | 19,275 (5,976) | 3,274 | `make pnr-evt_builder` |
-| isqrt | 1,791 nets, none unrouted | 0 | +5.560 / +6.838 ns | +0.766 / +0.150 ns | 2,380 (748) | 387 | `make pnr-isqrt` |
+@@NS_ROW@@
+@@EB_ROW@@
+| isqrt | 1,907 nets, none unrouted | 0 | +7.879 / +12.682 ns | +0.766 / +0.151 ns | 2,534 (782) | 429 | `make pnr-isqrt` |
 | cfg_bank | 8,648 nets, none unrouted | 0 | +2.363 / +5.738 ns | +0.948 / +0.228 ns | 11,426 (2,805) | 1,378 | `make pnr-cfg_bank` |
+| safe_seq | 1,959 nets, none unrouted | 0 | +2.958 / +10.450 ns | +1.219 / +0.315 ns | 2,385 (592) | 273 | `make pnr-safe_seq` |
+| hk_uart | 4,730 nets, none unrouted | 0 | +2.158 / +10.041 ns | +0.848 / +0.195 ns | 6,095 (1,536) | 760 | `make pnr-hk_uart` |
+@@SH_ROW@@
 
 `flow/pnr_check.py` read the reports of each run in the table and passed
-it. Cells count every placed cell but fill cells.
+it. Cells count every placed cell but fill cells. The worst setup path at
+the slow corner, as `flow/pnr_check.py` prints it from the layout reports:
+
+| block | start point | end point | slack |
+|---|---|---|---|
+@@NS_PATH@@
+@@EB_PATH@@
+| isqrt | `u_pipe.gen_stage[7].u_stage.stage_next_partial_k[71]` (flop) | `u_pipe.gen_stage[8].u_stage.stage_next_partial_k[72]` (flop) | +7.879 ns |
+| cfg_bank | not reported: its run predates the path report | | +2.363 ns |
+| safe_seq | input `timeout_ticks[2]` | `u_seq.u_step_tmr.replica_q[8]` | +2.958 ns |
+| hk_uart | input `period[2]` | `u_snapshot.snap_fr_words_q[20]` (sample register enable) | +2.158 ns |
+@@SH_PATH@@
+
+cfg_bank's RTL did not change since its layout run, which was made before
+`flow/signoff.tcl` reported paths, and it was not laid out again. The safe_seq, hk_uart@@SH_NOTE@@ runs were made
+with the flow scripts of their branches, and their final report stage
+(`do-6_report` of the OpenROAD flow, which reruns `flow/signoff.tcl` on the
+routed design) was run again with the present scripts to print the path;
+the figures did not change.
 
 The gate-level tests (`make gate`) ran in Icarus with the sky130hd cell
 models (`-DFUNCTIONAL`, unit delays) on each block's routed netlist at its
@@ -177,6 +216,9 @@ top-level test against the block's model in every cycle:
 | evt_builder | 7 control outputs known before the first edge, in 4 reset cycles and the 65 after release, `wr_req` low (`wr_data`, the unreset FIFO storage, left out) | hits on several channels and in one cycle, a loss burst with the writer stalled, skipped and spurious grants, an epoch boundary, a reset in operation; every granted word, address and `lost_count` as the model's; latency at most 253 cycles where the bound's conditions hold | `make gate-evt_builder` |
 | isqrt | `in_ready` and `out_valid` known and low in reset, then as the slot model after release (results, unreset, left out) | 2,687 results against `math.isqrt` in order: corner values at full rate, gaps, back-pressure, a full stall, resets with results in flight | `make gate-isqrt` |
 | cfg_bank | all 5 outputs known and at their reset values before the first edge, in 4 reset cycles and the 17 after release | 1,937 APB transfers against the register model in every cycle: every register kind, byte lanes and masks, error responses, lock and keys, back-to-back transfers, single-replica upsets forced on the netlist's replica nets, 28 resets in operation | `make gate-cfg_bank` |
+| safe_seq | every output known and at its reset value (high voltage off, readout on, controller released, state RUN, causes and counts zero) before the first edge and through reset | against the model in every cycle: key alternation, every fault input recoverable and not, several causes in one cycle, the software request, safe entry and exit, the high-voltage command, the repeat latch and ground command, cause clears, a timeout and ramp-down at the default prescaler, 273 single-replica upsets forced on the replica nets, resets in operation, random traffic | `make gate-safe_seq` |
+| hk_uart | with every input driven, `uart_tx` (high), `busy` and `tmr_err` known and at their reset values before the first edge, through reset and idle after release | frames at two divisors with pulses and an overrun, every output against the model in every cycle, each frame decoded by the receiver model | `make gate-hk_uart` |
+| spec_hist | every output known and at its reset value before the first edge and through reset, then as the model through INIT and the start of CLEAR | against the model in every cycle: the clear from random RAM, the same bin every cycle, a bin at every distance, under- and overflow, single and double RAM upsets (bins in flight among them), a swap with events in flight, readout with back-pressure and a swap held during it, a reset in the second readout | `make gate-spec_hist` |
 
 ## Known issues
 
@@ -184,25 +226,22 @@ nibble_scrub:
 
 - The formal proofs of the whole block run at reduced widths (see
   "Formal proofs" in the specification); full-size runs of the queue and
-  latency tasks did not finish in the time limit. At block level the
-  stage-D write-snoop compare is found dead (no read token is in stage D at a
-  snoop cycle): removing it leaves the block proofs passing; only the
-  pipeline harness, with free inputs, sees it.
+  latency tasks did not finish in the time limit.
 - Every checker ignores the clock edge at simulation time 0
   (`disable iff (... || $time == 0)`): with random initial values the
   simulator can evaluate an edge there before any reset has reached the flops.
 - The tests that deposit illegal frame-ring states build without checkers,
   so the ring's concurrent assertions see only legal states in simulation;
   the ring's recovery from any state is proved by `make formal`.
-- Not tested: a reset in the cycle after `init_busy` falls (the
-  specification says it drops the last initialization write), `init_req` in
-  the reset-release cycle, upsets in the counter and report registers,
-  `COUNT_W` 1 and 32, `INIT_DATA` at or above 2**31.
+- The upset tests of the unprotected report registers and counters
+  (`tests/top/test_top_unprotected.py`) build without the checkers:
+  `ns_rep_chk` and `ns_top_chk` assert the report and counter rules that
+  these upsets break; each upset is judged against the model instead.
 - Five of the thirty mutants (m05, m07, m10, m15, m29) are caught only by a
-  bound checker's assertion, not by a comparison with the model. The mutant
-  runner does not rerun each test on the unmodified RTL (`make test`, which
-  CI runs first, does) and accepts a waiver without checking a proof (no
-  waiver is used).
+  bound checker's assertion, not by a comparison with the model. Since the
+  stage-D snoop compare was removed, only the four table rows whose line
+  numbers moved were rerun by hand; the whole table runs in `make mutants`.
+- The mutant runner takes eqy proofs for a waiver, not mcy setups.
 - The correction pipeline's capture and syndrome registers load only for a
   valid in-range token; that saves power but cannot be seen at the pipeline's
   ports, so no test would notice if they loaded every cycle.
@@ -213,8 +252,6 @@ nibble_scrub:
   which registers have which). `init_done`, the report registers and the
   counters are single flops; the specification lists what one upset in each
   does.
-- The long random run never fills the write-back queue; queue overflow and
-  `wb_drop` are covered by the directed overflow test only.
 - Each top-level simulation starts from random flop values once; the later
   cocotb tests in it start from the previous test's state and go through
   reset.
@@ -225,7 +262,6 @@ nibble_scrub:
 
 evt_builder:
 
-- Not built yet for this block: mutants.
 - The latency bound is derived by argument in the specification, not
   proved. It counted three words per capture until the formal proofs found a
   capture that puts four into the stream (epoch, a status word for a loss
@@ -251,23 +287,33 @@ evt_builder:
 - The formal harnesses in `tests/evt_builder/formal` are not in `make lint`,
   like nibble_scrub's; they pass slang and the Verible format check, and
   `verilator -Wall` warns on their unused signals and initial values.
-- The age matrix stores its always-zero diagonal (48 flops with TMR).
+- The pick register that now shortens the arbiter path may, after an upset
+  of two replicas (or without TMR), hold a channel that is not the oldest
+  until that channel drains; from reset the order is exact, and no harness
+  proves age order from an arbitrary state.
+- The mutant m04 (round-robin pointer one past the end) behaves like a
+  pointer of 0 at every port; it is killed by the checker assertion
+  `a_rr_pointer` added for it, not by the model.
 
 isqrt:
 
-- Not built yet for this block: formal proofs and mutants. No upsets are
-  injected: the block has no TMR (the architecture asks for none), so one
-  upset in a stage's valid bit creates or loses one result.
+- No upsets are injected: the block has no TMR (the architecture asks for
+  none), so one upset in a stage's or the output buffer's valid bit creates
+  or loses one result (the specification's section "Upsets" says which).
+- The proofs run at `RADICAND_W` 8 only, and assume the upstream hold rule
+  (a raised `in_valid` holds its radicand and tag until `in_ready`), which
+  the checkers assert in simulation.
+- The mutant m01 (one stage too few) is caught by the bench failing to find
+  a stage it looks up, not by a wrong result.
 - Four branch points are missed: the add arm of stage 1's only iteration at
   `BITS_PER_CYCLE` 1, which starts from a zero remainder that is never
   negative.
-- `in_ready` is combinational from `out_ready` (the worst path, +5.56 ns at
-  the slow corner); chaining such blocks adds these paths up.
 - Only the default parameter set has been through layout.
 
 cfg_bank:
 
-- Not built yet for this block: formal proofs and mutants.
+- The TMR proof runs at three registers with a table of its own; the
+  register-rule proofs also at the defaults.
 - Not tested: voter faults, and upsets of the unprotected flops while
   `rst_n` is low (in RTL simulation a value deposited into a flop held in
   asynchronous reset lasts until the next edge, where the flop's reset
@@ -285,5 +331,65 @@ All blocks: the gate-level tests run each netlist at its default parameters
 only, with unit delays (no SDF back-annotation), so they say nothing about
 timing; static timing is the layout flow's.
 
-Not built yet: the watchdog/safe-mode sequencer (safe_seq) and the
-housekeeping UART framer (hk_uart).
+safe_seq:
+
+- After reset the state is RUN with `readout_en` and `ctrl_rst_n` high and
+  the high voltage off until its command; `readout_en` and `ctrl_rst_n` are
+  high during reset too (the specification's choice).
+- A state planted into all replicas at once (two or more upsets in one
+  cycle, or one without TMR) shows the outputs of the state before it for
+  that cycle; the output register's decode then follows one cycle later.
+  The planted-state tests therefore run without the checkers; the checker
+  trip tests plant the output register with the state.
+- The checker rule that a replica disagreement is healed at the next edge
+  assumes no register is upset in two consecutive cycles; the benches never
+  do that.
+- `wd_vote_chk` is bound to the module `ns_tmr_reg`, so a build that
+  compiles safe_seq's checkers beside another block would check that
+  block's TMR registers too.
+- The proofs run at `TIME_W` 3, two fault inputs, `REPEAT_LIMIT` 2,
+  `COUNT_W` 3 and `PRESCALE` 1 and 3.
+
+hk_uart:
+
+- The data registers (snapshot, pulse counters and samples, overrun counter
+  and sample, CRC) are plain flops by design: one upset corrupts one word
+  of one frame (the CRC covers the flipped value) or one frame's CRC, as the
+  specification lists.
+- `busy` is decoded from the voted framer state through a compare, not
+  taken straight from a flop (`uart_tx` is a voted flop).
+- With `TMR_CTRL` 0, or two upsets in one cycle, an illegal framer state
+  abandons the frame (the line goes high one cycle later, the frame counter
+  does not step): the specified safe state.
+- The slow baud rates (9,600 and 57,600) are measured over a one-word frame
+  to keep simulation time down; 115,200 and 230,400 over the default frame.
+- Six line points of `hk_pkg`'s constant functions (elaboration only) are
+  counted as missed; they are not excluded.
+- The worst path is the combinational start decision from `period` to the
+  sample registers' enables (+2.158 ns at the slow corner), so that a frame
+  samples in the request's own cycle.
+
+spec_hist:
+
+- A `period_end` while a swap is already held is absorbed: that period
+  boundary is lost (the prolonged period's header says it was late).
+- After an illegal bank-control state (two replicas upset, or one without
+  TMR) the block restarts the clear of both banks: counts of events in the
+  pipeline are dropped and a readout in progress ends with `out_valid`
+  falling without a handshake; the specification states this recovery.
+- Errors found by the readout path are counted in the header of the next
+  readout (the header precedes the bins); those of the last readout before
+  a reset are never reported.
+- A single error in a saturated bin is corrected and reported and the event
+  counted as saturated; the specification was changed to say so when the
+  tests found the RTL doing it (the first text allowed one flag only).
+- Saturation at the default `BIN_COUNT_W` 24 is tested from a near-maximum
+  count loaded into a RAM word, without the checkers (their count tracking
+  rightly rejects a loaded word); the reduced build saturates for real with
+  the checkers on. Illegal states and the period-number wrap run without the
+  checkers as well.
+- The gate-level test injects no replica upsets; those run in RTL only.
+- The proofs run at `VALUE_W` 4, `NUM_BINS` 8, `BIN_COUNT_W` 8.
+- Two line points of nibble_scrub's shared files are missed in spec_hist's
+  builds (the unused `hsiao_encode` function and the disabled-replica arm of
+  `ns_tmr_reg`).
