@@ -79,8 +79,11 @@ make lint test coverage elab formal mutants
 ```
 
 `bash .ci/run` does exactly that, from a clean clone, with nothing taken from
-the caller's home folder. From a clean clone it took 25 min 19 s on 8
-cores (144 tests).
+the caller's home folder. The last run timed from a clean clone to its end
+was of the previous revision (four blocks, 144 tests, 30 mutants):
+25 min 19 s on 8 cores. This revision runs 304 pytest items,
+64 proof tasks and 210 mutants; its clean-clone run was not timed to the
+end here (see the known issues).
 
 Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 `make elab-evt_builder`, ...).
@@ -138,9 +141,12 @@ Companion blocks:
 | isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | every result in its specified cycle; equal to the latency for every result at full rate | `make test-isqrt` |
 | cfg_bank | single-replica upset in every configuration and lock bit | no output change, sticky bit set, counted once | all 514 bits at the defaults | `make test-cfg_bank` |
 | cfg_bank, evt_builder | TMR replicas after flattened synthesis | 3 replicas, 3 voters | 18 and 9 registers intact | `make elab` |
-| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.97 % (580 of 592), branches 100 % (174 of 174), 50 of 50 cover points | `make coverage-evt_builder` |
-| isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,170 of 1,170), branches 99.53 % (848 of 852), 39 of 39 cover points | `make coverage-isqrt` |
-| cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage-cfg_bank` |
+| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.85 % (637 of 651), branches 100 % (204 of 204), 51 of 51 cover points | `make coverage-evt_builder` (`flow/coverage.py` on one `make test-evt_builder` run) |
+| isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,158 of 1,158), branches 99.56 % (896 of 900), 44 of 44 cover points | `make coverage-isqrt` (`flow/coverage.py` on one `make test-isqrt` run) |
+| cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points (measured before the proved rules' assertions joined `cb_apb_chk`) | `make coverage-cfg_bank` |
+| safe_seq | line and branch coverage, cover points | 90 % each, all hit | lines 98.06 % (304 of 310), branches 97.90 % (233 of 238), 59 of 59 cover points | `make coverage-safe_seq` |
+| hk_uart | line and branch coverage, cover points | 90 % each, all hit | lines 98.18 % (323 of 329), branches 100 % (80 of 80), 33 of 33 cover points | `make coverage-hk_uart` |
+| spec_hist | line and branch coverage, cover points | 90 % each, all hit | lines 95.59 % (217 of 227), branches 97.46 % (115 of 118), 36 of 36 cover points | `make coverage-spec_hist` |
 | evt_builder | key control properties | proved | 12 properties, 14 SymbiYosys tasks, all PASS (unbounded, k-induction), at reduced and full sizes | `make formal-evt_builder` |
 | isqrt | key properties | proved | handshake rules, no result lost or created, results in order with their tags, root and remainder exact: 4 tasks at `RADICAND_W` 8, all PASS | `make formal-isqrt` |
 | cfg_bank | key properties | proved | writes within mask and lanes, no change on `pslverr`, lock by the key rule, one replica upset changes no output, sticky bit at the next edge: 5 tasks, all PASS | `make formal-cfg_bank` |
@@ -155,11 +161,11 @@ Companion blocks:
 | spec_hist | readout of a full bank | `NUM_BINS` + header words cycles without stalls | 1,032 cycles (20.64 us at 50 MHz); words plus stalls exactly with back-pressure | `make test-spec_hist` |
 | spec_hist | pipeline | count on the write pins 4 cycles after acceptance, visible in the RAM from the fifth (specification) | as specified in every test | `make test-spec_hist` |
 | spec_hist | key properties | proved | no count lost or doubled through the hazard unit, no accumulation access to the readout bank, one replica upset changes no output: 5 tasks at `VALUE_W` 4, `NUM_BINS` 8, `BIN_COUNT_W` 8, all PASS | `make formal-spec_hist` |
-| every block | mutants | 30, each killed or at most two waived | 30 of 30 killed for each of the seven blocks, none waived | `make mutants` |
+| every block | mutants | 30, each killed or at most two waived | 30 of 30 killed for each of the six companions, none waived, each table run on its block's final RTL; nibble_scrub's whole table before the stage-D change (30 of 30) and its four moved rows after it; all 210 rows match their lines and all 29 named tests exist in this revision | `make mutants-<block>` |
 
 Companion coverage exclusions, each a marked region with its reason on its
-line: the constant functions of `eb_pkg`, `sq_pkg` and `cb_pkg` and the
-`sq_types` class (elaboration only), and the case items of
+line: the constant functions of `eb_pkg`, `sq_pkg`, `cb_pkg`, `wd_pkg` and
+`sh_pkg` and the `sq_types` and `sh_types` classes (elaboration only), and the case items of
 `cb_pkg::kind_access`, which do run (the cover point of every access type
 shows it) but which Verilator 5.052 counts after the item's `return`, so
 never. Each specification's section "Test plan and cover points" lists the
@@ -169,19 +175,24 @@ and their parameters are in its specification's section "Formal proofs".
 ## Release checks
 
 `make pnr` and `make gate` are release checks and are not part of CI. The
-runs below used the RTL of this revision (OpenROAD flow, sky130hd, 20 ns clock, slow
-and fast corners, delays, driving cells and loads on every port as each
-block's constraint file sets them):
+runs below (OpenROAD flow, sky130hd, 20 ns clock, slow and fast corners,
+delays, driving cells and loads on every port as each block's constraint
+file sets them) used the RTL of this revision for isqrt, cfg_bank, safe_seq
+and hk_uart; spec_hist's is noted below the table. nibble_scrub's and
+evt_builder's RTL changed in this revision (the dead stage-D snoop compare
+removed; the age matrix without its diagonal and the pick register) and
+their new layout runs did not finish here: their rows are of the previous
+RTL and are not a release check of this one.
 
 | block | routed | router DRC | setup slack slow / fast | hold slack slow / fast | cells (of them tap cells) | flops | by |
 |---|---|---|---|---|---|---|---|
-@@NS_ROW@@
-@@EB_ROW@@
+| nibble_scrub (previous RTL, with the stage-D snoop compare) | 3,496 nets, none unrouted | 0 | +4.755 / +6.521 ns | +0.614 / +0.118 ns | 4,781 (1,357) | 730 | `make pnr-nibble_scrub` |
+| evt_builder (previous RTL, with the age-matrix diagonal and no pick register) | 13,236 nets, none unrouted | 0 | +1.345 / +10.067 ns | +1.225 / +0.306 ns | 19,275 (5,976) | 3,274 | `make pnr-evt_builder` |
 | isqrt | 1,907 nets, none unrouted | 0 | +7.879 / +12.682 ns | +0.766 / +0.151 ns | 2,534 (782) | 429 | `make pnr-isqrt` |
 | cfg_bank | 8,648 nets, none unrouted | 0 | +2.363 / +5.738 ns | +0.948 / +0.228 ns | 11,426 (2,805) | 1,378 | `make pnr-cfg_bank` |
 | safe_seq | 1,959 nets, none unrouted | 0 | +2.958 / +10.450 ns | +1.219 / +0.315 ns | 2,385 (592) | 273 | `make pnr-safe_seq` |
 | hk_uart | 4,730 nets, none unrouted | 0 | +2.158 / +10.041 ns | +0.848 / +0.195 ns | 6,095 (1,536) | 760 | `make pnr-hk_uart` |
-@@SH_ROW@@
+| spec_hist | 5,732 nets, none unrouted | 0 | +4.844 / +10.631 ns | +0.808 / +0.168 ns | 7,702 (2,030) | 955 | `make pnr-spec_hist` |
 
 `flow/pnr_check.py` read the reports of each run in the table and passed
 it. Cells count every placed cell but fill cells. The worst setup path at
@@ -189,26 +200,34 @@ the slow corner, as `flow/pnr_check.py` prints it from the layout reports:
 
 | block | start point | end point | slack |
 |---|---|---|---|
-@@NS_PATH@@
-@@EB_PATH@@
 | isqrt | `u_pipe.gen_stage[7].u_stage.stage_next_partial_k[71]` (flop) | `u_pipe.gen_stage[8].u_stage.stage_next_partial_k[72]` (flop) | +7.879 ns |
+| nibble_scrub, evt_builder | not reported: their last completed runs are of the previous RTL and predate the path report | | |
 | cfg_bank | not reported: its run predates the path report | | +2.363 ns |
 | safe_seq | input `timeout_ticks[2]` | `u_seq.u_step_tmr.replica_q[8]` | +2.958 ns |
 | hk_uart | input `period[2]` | `u_snapshot.snap_fr_words_q[20]` (sample register enable) | +2.158 ns |
-@@SH_PATH@@
+| spec_hist | `u_readout.u_ro_tmr.replica_q[82]` (readout control, through its voter and the FIFO count) | output `out_data[9]` | +4.844 ns |
 
 cfg_bank's RTL did not change since its layout run, which was made before
-`flow/signoff.tcl` reported paths, and it was not laid out again. The safe_seq, hk_uart@@SH_NOTE@@ runs were made
+`flow/signoff.tcl` reported paths, and it was not laid out again. The safe_seq, hk_uart and spec_hist runs were made
 with the flow scripts of their branches, and their final report stage
 (`do-6_report` of the OpenROAD flow, which reruns `flow/signoff.tcl` on the
 routed design) was run again with the present scripts to print the path;
-the figures did not change.
+the figures did not change. spec_hist's run is of its RTL before one later
+change, which moved the syndrome of the accumulation and readout paths into
+a process of its own (for Verilator's ordering; a Yosys equivalence check
+of the two versions passed).
 
 The gate-level tests (`make gate`) ran in Icarus with the sky130hd cell
 models (`-DFUNCTIONAL`, unit delays) on each block's routed netlist at its
 default parameters; each started from X with `rst_n` low and checked every
 control output known in every reset cycle and after it, then ran one
-top-level test against the block's model in every cycle:
+top-level test against the block's model in every cycle. isqrt's ran on its
+new netlist; the nibble_scrub and evt_builder rows are of the previous RTL's
+netlists and were not rerun (no new netlist). The nibble_scrub,
+evt_builder and cfg_bank gate benches have since moved to the shared helpers
+of `tests/bench_util.py` (nibble_scrub's runner to
+`tests/gate/gate_runner.py`) and have not run at gate level since; isqrt's
+moved too and passed on its new netlist after the move:
 
 | block | from X through reset | top-level test | by |
 |---|---|---|---|
@@ -259,9 +278,19 @@ nibble_scrub:
   initial values and hierarchical references that only the proofs need);
   they pass slang and the Verible format check by hand.
 - The gate-level tests run the netlist at the default parameters only.
+- Not run on this revision's RTL: the layout (`make pnr-nibble_scrub`) and
+  the gate-level test (`make gate-nibble_scrub`, whose bench now goes
+  through the shared runner). The stage-D compare's removal is a release
+  change until both have passed.
 
 evt_builder:
 
+- Not run on this revision's RTL: the layout and the gate-level test. The
+  pick register was added to take the arbiter out of the one-cycle path
+  through capture, arbiter and packer (+1.07 ns at the slow corner after
+  global routing on the previous RTL); after clock-tree synthesis the new
+  RTL's worst register-to-register estimate is +3.02 ns (packer epoch
+  compare through the drain decision to the age matrix), not signed off.
 - The latency bound is derived by argument in the specification, not
   proved. It counted three words per capture until the formal proofs found a
   capture that puts four into the stream (epoch, a status word for a loss
@@ -312,6 +341,9 @@ isqrt:
 
 cfg_bank:
 
+- Its RTL did not change, but its gate bench moved to the shared helpers and
+  has not run on a netlist since; its worst setup path is not reported (the
+  layout run predates the path report).
 - The TMR proof runs at three registers with a table of its own; the
   register-rule proofs also at the defaults.
 - Not tested: voter faults, and upsets of the unprotected flops while
@@ -326,6 +358,17 @@ cfg_bank:
 - A non-default table of reset values and masks cannot be given in the
   Makefile's parameter sets (a sized literal breaks the shell); the tests
   build one such set through pytest.
+
+All blocks:
+
+- CI time: this revision's `bash .ci/run` was not timed to its end on a
+  clean clone; with seven blocks' tests and 210 mutants it is expected to
+  take well over the half hour the requirements aim at (each mutant is a
+  Verilator build of its own). The blocks' tests share one pytest run, the
+  mutants one pool and each block's proofs run side by side on the cores.
+- The companions' proof tasks have a time limit of 120 s each, as
+  nibble_scrub's; alone they take up to 45 s, and nibble_scrub's queue tasks
+  up to 86 s on a loaded machine.
 
 All blocks: the gate-level tests run each netlist at its default parameters
 only, with unit delays (no SDF back-annotation), so they say nothing about
