@@ -530,7 +530,9 @@ eb_arb_chk       grant one-hot or zero, only to a full channel, and present
                  whenever a channel is full; ``older`` never set both ways or on
                  the diagonal (not stored, so zero by construction), and set
                  only between full channels; a granted
-                 capture's timestamp is not later than any other full capture's
+                 capture's timestamp is not later than any other full capture's;
+                 the round-robin pointer one past the last drained channel
+                 (``a_rr_pointer``)
 eb_pack_chk      no push into a full FIFO; a hit word only in its known epoch;
                  fine timestamps of hit words never decrease within an epoch;
                  an open status word is followed by its epoch word, then its

@@ -642,6 +642,31 @@ They must hold in every test, from reset on:
   and at no other time; with ``TMR_CTRL`` = 0 it is always 0.
 * No framer state is illegal in operation without upsets.
 
+Formal proofs
+=============
+
+``make formal-hk_uart`` runs SymbiYosys in prove mode on two harnesses in
+``tests/hk_uart/formal/``, every task within a 120 s limit. The only
+assumption is a reset in the first cycle; every other input is free.
+
+=====================  ==============================================  ==============================
+task                   proves                                          concurrent assertion
+=====================  ==============================================  ==============================
+``hk_block``           the line idle high outside a frame; no pulse    ``hk_top_chk``:
+full_tmr1 (defaults),  lost or counted twice (the counter plus the     ``a_line_idle_high``;
+small_tmr1,            samples equal the pulses since reset); the      ``hk_pulse_chk``:
+small_tmr0 (one word,  sample taken in the start cycle                 ``a_pulse_counted_once``,
+two pulses, a 2-bit                                                    ``a_sample_of_start``,
+counter, a 4-bit                                                       ``a_sample_held``
+period)
+``hk_tmr`` plain,      a clean instance and one with any single        ``hk_framer_chk``:
+parity (reduced size)  replica bit inverted in any cycle drive the     ``a_tmr_err_next``
+                       same ``uart_tx`` and ``busy``, and ``tmr_err``  (the unchanged line is
+                       rises one cycle after the upset; the script     compared with the model
+                       fails unless it inserted one inverter per       by the upset tests)
+                       replica bit (237, 240)
+=====================  ==============================================  ==============================
+
 Implementation
 ==============
 

@@ -692,6 +692,30 @@ outputs equal the output table's row of the voted state (and ``hv_on``) in
 every cycle. A state planted into all replicas breaks the last rule, and
 those above that name the state, in its own cycle only.
 
+Formal proofs
+=============
+
+``make formal-safe_seq`` runs SymbiYosys in prove mode on two harnesses in
+``tests/safe_seq/formal/``, every task within a 120 s limit, at
+``TIME_W`` 3, two fault inputs, ``REPEAT_LIMIT`` 2 and ``COUNT_W`` 3. The only
+assumption is a reset in the first cycle; every other input is free.
+
+==================  ===============================================  ===========================
+task                proves                                           concurrent assertion
+==================  ===============================================  ===========================
+``wd_block``        high voltage only in RUN and WARN; readout       ``wd_formal_props_chk``:
+p3_tmr0, p3_tmr1,   enable falls only after the high voltage has     ``a_hv_run_warn``,
+p1_tmr0 (abc pdr,   been off for the ramp-down time; the controller  ``a_readout_after_ramp``,
+``PRESCALE`` 3, 1)  reset low exactly in ENTRY_RESET and LATCHED,    ``a_ctrl_rst_states``,
+                    and for exactly the reset time; SAFE left only   ``a_ctrl_rst_time``,
+                    in the cycle after a correct exit command        ``a_safe_exit``
+``wd_tmr`` p3, p1   a clean instance and one with any single         ``wd_vote_chk``:
+(k-induction,       replica bit of any TMR register inverted in any  ``a_vote_masks_upset``
+bitwuzla)           cycle drive equal outputs; the script fails      (every ``ns_tmr_reg``)
+                    unless it inserted one inverter per replica bit
+                    (120, 114 at ``PRESCALE`` 1)
+==================  ===============================================  ===========================
+
 Implementation
 ==============
 
