@@ -667,6 +667,45 @@ parity (reduced size)  replica bit inverted in any cycle drive the     ``a_tmr_e
                        replica bit (237, 240)
 =====================  ==============================================  ==============================
 
+Test plan and cover points
+==========================
+
+The receiver model, frame model, cycle model and benches in
+``tests/hk_uart/`` are written from this document by someone other than the
+designer. The receiver samples at the nominal bit centre from the start
+bit's falling edge and checks start, parity and stop bits; the CRC is
+checked with ``binascii.crc_hqx``; every output is compared with the cycle
+model in every cycle, at 14 builds (the defaults, the reduced set, the other
+parity and stop-bit builds, the largest frame and a one-word frame for the
+slow rates). Cover points are in the bound checkers; ``make
+coverage-hk_uart`` fails unless each is hit.
+
+==============================  ==============================================================
+feature                         cover points
+==============================  ==============================================================
+frame layout and CRC            ``c_frame_done``, ``c_char_zero``, ``c_char_ones``
+parity and stop-bit builds      ``c_parity_one``, ``c_parity_zero``
+bit timing at 9,600 to          ``c_div_9600``, ``c_div_57600``, ``c_div_115200``, ``c_div_230400``,
+230,400 baud, fractions, the    ``c_div_fraction``, ``c_div_below_min``, ``c_long_bit``,
+slowest divisor                 ``c_short_bit_with_fraction``, ``c_longest_bit``
+divisor changed mid-frame       ``c_div_change_in_frame``
+starts                          ``c_start_trigger``, ``c_start_period``,
+                                ``c_start_trigger_and_period``, ``c_period_shrunk``
+overruns, back-to-back frames   ``c_overrun_trigger``, ``c_overrun_period``,
+                                ``c_overrun_saturated``, ``c_back_to_back``
+pulses                          ``c_pulse_in_start``, ``c_pulse_on_saturated``,
+                                ``c_saturated_sampled``
+frame counter                   ``c_fcnt_wrap``
+reset in a frame                ``c_reset_in_frame``
+single-replica upsets           ``c_upset_state``, ``c_upset_fcnt``, ``c_upset_period``,
+                                ``c_upset_baud``, ``c_upset_tx``
+==============================  ==============================================================
+
+Without a cover point: two replicas upset in one cycle, every control bit
+without TMR, the unprotected registers, random state without reset, and
+random traffic on three seeds. Twelve upsets without TMR must stop the run
+at the assertion each breaks.
+
 Implementation
 ==============
 

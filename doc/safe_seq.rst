@@ -716,6 +716,49 @@ bitwuzla)           cycle drive equal outputs; the script fails      (every ``ns
                     (120, 114 at ``PRESCALE`` 1)
 ==================  ===============================================  ===========================
 
+Test plan and cover points
+==========================
+
+The model and benches in ``tests/safe_seq/`` are written from this document
+by someone other than the designer; every output is compared with the model
+in every cycle, at five builds (the defaults, ``PRESCALE`` 3 with 4-bit
+times, ``PRESCALE`` 1 with 16-bit times and a repeat limit of 1, 16 fault
+inputs with the limit 15, a 16-bit counter with other keys, and the reduced
+set without TMR). Cover points are in ``wd_top_chk`` and ``wd_tmr_chk``;
+``make coverage-safe_seq`` fails unless each is hit.
+
+=========================  ====================================================================
+feature                    cover points
+=========================  ====================================================================
+states                     ``c_in_run``, ``c_in_warn``, ``c_in_entry_ramp``, ``c_in_entry_reset``,
+                           ``c_in_safe``, ``c_in_latched``
+kicks                      ``c_good_kick_run``, ``c_good_kick_with_fault``, ``c_warn_recovered``,
+                           ``c_warn_kick_not_recovering``, ``c_early``, ``c_wrong_key_run``,
+                           ``c_wrong_key_warn``, ``c_timeout``, ``c_kick_at_timeout``,
+                           ``c_kick_ignored``
+faults                     ``c_fault_recoverable``, ``c_fault_fatal``, ``c_fault_disabled``,
+                           ``c_fault_ignored``, ``c_several_causes``, ``c_safe_req``
+transitions                ``c_run_to_warn``, ``c_run_to_ramp``, ``c_warn_expired``,
+                           ``c_ramp_to_reset``, ``c_reset_to_safe``, ``c_reset_to_latched``,
+                           ``c_safe_exit``, ``c_ground``
+commands                   ``c_exit_refused``, ``c_exit_elsewhere``, ``c_ground_refused``,
+                           ``c_hv_on``, ``c_hv_refused_key``, ``c_hv_refused_warn``,
+                           ``c_hv_refused_event``, ``c_hv_refused_safe``, ``c_hv_kept_in_warn``,
+                           ``c_hv_off_at_entry``
+cause registers            ``c_clear_alone``, ``c_clear_with_event``, ``c_count_saturated``,
+                           ``c_repeat_at_limit``
+times at 0 and maximum     ``c_timeout_zero``, ``c_timeout_max``, ``c_warn_zero``, ``c_warn_max``,
+                           ``c_ramp_zero``, ``c_ramp_max``, ``c_reset_zero``, ``c_reset_max``
+reset in each state        ``c_reset_in_run``, ``c_reset_in_warn``, ``c_reset_in_entry_ramp``,
+                           ``c_reset_in_entry_reset``, ``c_reset_in_safe``, ``c_reset_in_latched``
+TMR                        ``c_upset_healed`` (every replica bit of all 13 registers in all six
+                           states)
+=========================  ====================================================================
+
+States planted into all replicas run without the checkers (the output-table
+rule fails, as specified, in the planted cycle); 13 checker-trip tests plant
+states and registers that must stop the run at a named assertion.
+
 Implementation
 ==============
 

@@ -727,6 +727,54 @@ Formal proofs (by the tests' author, at reduced sizes): no count lost or
 doubled through the hazard unit, no write into the readout bank, one
 replica upset changes no output; each also a concurrent assertion.
 
+Test plan and cover points
+==========================
+
+The model and benches in ``tests/spec_hist/`` are written from this
+document by someone other than the designer; every output is compared with
+the model in every cycle and every finished readout with a plain count of
+its period's events. Cover points are in the bound checkers; ``make
+coverage-spec_hist`` fails unless each is hit.
+
+===========================================  =======================================================
+feature (tests)                              cover points
+===========================================  =======================================================
+clear after reset from random state and RAM  ``c_offer_in_clear``, ``c_held_in_clear``
+(``random_initial_state``,
+``clear_from_random_ram``)
+pipeline depth on the pins                   (compared in every cycle)
+hazards (``same_bin_every_cycle``,           ``c_forward_from_w``, ``c_forward_from_h1``,
+``bin_repeating_at_every_distance``,         ``c_forward_from_h2``, ``c_ram_at_distance_4``,
+``forwarding_distances_across_swap``)        ``c_same_bin_three_in_flight``,
+                                             ``c_read_write_collision``, ``c_same_bin_both_banks``
+mapping at its limits, all bins once         ``c_underflow``, ``c_overflow``
+saturation, a single error in a saturated    ``c_saturated``, ``c_corrected_saturated``
+bin
+periods (swap with events in flight, held    ``c_swap_in_flight``, ``c_held_in_drain``,
+swap and late flag)                          ``c_held_in_readout``, ``c_held_in_last_readout_cycle``,
+                                             ``c_strobe_absorbed``, ``c_late_swap``,
+                                             ``c_late_readout``
+readout with and without back-pressure       ``c_stall_header``, ``c_stall_bin``, ``c_last_held``,
+                                             ``c_readout_done``
+RAM upsets, single and double, bins in       ``c_acc_corrected``, ``c_acc_restart``,
+flight among them                            ``c_ro_corrected``, ``c_ro_uncorrectable``,
+                                             ``c_flagged_word``
+single-replica upsets in every TMR bit,      ``c_ctrl_upset_in_clear``, ``c_ctrl_upset_in_accum``,
+two replicas in different cycles             ``c_ctrl_upset_in_drain``, ``c_ctrl_upset_in_readout``,
+                                             ``c_ro_upset_in_readout``
+reset in every state                         ``c_reset_in_clear``, ``c_reset_in_readout``
+random streams (uniform, narrow peak,        (throughput and counts compared)
+bursts, dense repeats) at full rate and
+with gaps
+===========================================  =======================================================
+
+Run without the checkers, since the checkers assume legal states or track
+every word from the write pins: illegal states and pointers without TMR,
+the period-number wrap, and saturation at ``BIN_COUNT_W`` 24 from a loaded
+near-maximum word (the reduced build saturates for real with the checkers
+on). Two source-side violations (a dropped and a changed offer) must stop
+the run at ``a_in_valid_held``.
+
 Implementation
 ==============
 
