@@ -113,8 +113,8 @@ nibble_scrub, release 1.0:
 | initialization, `init_req` to `init_done` | 16,384 cycles to within one frame (specification) | 16,384 cycles with the request in phase 1; `init_busy` 16,381 to 16,384 cycles by the request's phase | `make test` (`test_init_power_up`) |
 | single errors corrected, double errors detected, on the model | all | all (39 + 741 patterns at `DATA_W` 32; also 8, 16, 64) | `make test` (`tests/model/test_hsiao_model.py`) |
 | TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 10 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
-| line and branch coverage of the RTL | 90 % each | lines 95.19 % (455 of 478 points), branches 98.96 % (190 of 192); the misses are the voter-refresh arm of TMR registers whose enable is always high, the elaboration-time encoder function, and counter saturation at `COUNT_W` 16 (reached in the short-`COUNT_W` builds) | `make coverage` |
-| cover points of the test plan | all hit | 61 of 61 hit | `make coverage` |
+| line and branch coverage of the RTL | 90 % each | lines 95.74 % (539 of 563 points), branches 99.21 % (250 of 252); every missed line point is in `ns_pkg::hsiao_encode`, which runs only at elaboration (for the initialization codeword) | `make coverage` |
+| cover points of the test plan | all hit | 60 of 60 hit (the stage-D cancellation point went with the compare) | `make coverage` |
 | key control properties | proved | 6 properties, 26 SymbiYosys tasks, all PASS (unbounded, k-induction) | `make formal` |
 | mutants | 30, each killed or at most two waived | 30 of 30 killed, none waived; 19 in control logic, lines drawn with `shuf` from 370 candidate lines | `make mutants` |
 
@@ -141,12 +141,12 @@ Companion blocks:
 | isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | every result in its specified cycle; equal to the latency for every result at full rate | `make test-isqrt` |
 | cfg_bank | single-replica upset in every configuration and lock bit | no output change, sticky bit set, counted once | all 514 bits at the defaults | `make test-cfg_bank` |
 | cfg_bank, evt_builder | TMR replicas after flattened synthesis | 3 replicas, 3 voters | 18 and 9 registers intact | `make elab` |
-| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.85 % (637 of 651), branches 100 % (204 of 204), 51 of 51 cover points | `make coverage-evt_builder` (`flow/coverage.py` on one `make test-evt_builder` run) |
-| isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,158 of 1,158), branches 99.56 % (896 of 900), 44 of 44 cover points | `make coverage-isqrt` (`flow/coverage.py` on one `make test-isqrt` run) |
-| cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points (measured before the proved rules' assertions joined `cb_apb_chk`) | `make coverage-cfg_bank` |
-| safe_seq | line and branch coverage, cover points | 90 % each, all hit | lines 98.06 % (304 of 310), branches 97.90 % (233 of 238), 59 of 59 cover points | `make coverage-safe_seq` |
-| hk_uart | line and branch coverage, cover points | 90 % each, all hit | lines 98.18 % (323 of 329), branches 100 % (80 of 80), 33 of 33 cover points | `make coverage-hk_uart` |
-| spec_hist | line and branch coverage, cover points | 90 % each, all hit | lines 95.59 % (217 of 227), branches 97.46 % (115 of 118), 36 of 36 cover points | `make coverage-spec_hist` |
+| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.85 % (637 of 651), branches 100 % (204 of 204), 51 of 51 cover points | `make coverage` |
+| isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,158 of 1,158), branches 99.56 % (896 of 900), 44 of 44 cover points | `make coverage` |
+| cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage` |
+| safe_seq | line and branch coverage, cover points | 90 % each, all hit | lines 98.06 % (304 of 310), branches 97.90 % (233 of 238), 59 of 59 cover points | `make coverage` |
+| hk_uart | line and branch coverage, cover points | 90 % each, all hit | lines 98.18 % (323 of 329), branches 100 % (80 of 80), 33 of 33 cover points | `make coverage` |
+| spec_hist | line and branch coverage, cover points | 90 % each, all hit | lines 95.59 % (217 of 227), branches 97.46 % (115 of 118), 36 of 36 cover points | `make coverage` |
 | evt_builder | key control properties | proved | 12 properties, 14 SymbiYosys tasks, all PASS (unbounded, k-induction), at reduced and full sizes | `make formal-evt_builder` |
 | isqrt | key properties | proved | handshake rules, no result lost or created, results in order with their tags, root and remainder exact: 4 tasks at `RADICAND_W` 8, all PASS | `make formal-isqrt` |
 | cfg_bank | key properties | proved | writes within mask and lanes, no change on `pslverr`, lock by the key rule, one replica upset changes no output, sticky bit at the next edge: 5 tasks, all PASS | `make formal-cfg_bank` |
