@@ -82,8 +82,10 @@ make lint test coverage elab formal mutants
 the caller's home folder. The last run timed from a clean clone to its end
 was of the previous revision (four blocks, 144 tests, 30 mutants):
 25 min 19 s on 8 cores. This revision runs 304 pytest items,
-64 proof tasks and 210 mutants; its clean-clone run was not timed to the
-end here (see the known issues).
+64 proof tasks and 210 mutants. Its clean-clone run, on 8 cores shared with
+layout runs, passed lint, test (304 passed in 28 min 32 s), coverage, elab
+and formal (64 tasks PASS) in its first 37 minutes; its mutant stage was not timed to
+the end (see the known issues).
 
 Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 `make elab-evt_builder`, ...).
