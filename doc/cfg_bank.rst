@@ -168,7 +168,8 @@ RW      A write updates the writable bits in the strobed byte lanes; every other
         ``IRQ_EN`` bit 0 is writable (lane 0).
 RO      Read only: every write is refused with ``pslverr``.
 KEY     A write with all four lanes strobed and ``pwdata == KEY`` clears the lock;
-        every other write (any other value, or fewer lanes) sets it.
+        every other write with a nonzero ``pstrb`` (any other value, or fewer
+        lanes) sets it.
 W1C     A write clears each bit written as 1 in a strobed lane; a bit that its
         source sets in the same cycle stays set.
 WC      A write clears the counter, whatever the data; an upset counted in the same
@@ -276,6 +277,9 @@ Should a master break them anyway, the slave stays safe: a cycle with
 ``psel`` and ``penable`` high that does not directly follow a setup phase
 (a second access cycle, an access without setup, an access in the first
 cycle out of reset) gets ``pready`` and ``pslverr`` and changes nothing.
+The setup-phase flag loads at the edge that releases reset like at any
+other, so a setup phase in the cycle before it counts; only an access
+without one is refused.
 The write itself is decoded from the access-phase ``paddr``, ``pwrite``,
 ``pwdata`` and ``pstrb``, so no registered copy of them exists that an
 upset could turn into a write to another register.
@@ -557,8 +561,8 @@ cb_apb_chk        cfg_bank        APB master rules: an access phase only right a
                                   setup phase, ``paddr``, ``pwrite``, ``pwdata``, ``pstrb``,
                                   ``pprot`` stable from setup to access, ``penable`` low
                                   after an access, ``pstrb`` zero on reads (an access in the
-                                  first cycle out of reset has no setup phase and fires
-                                  too). Slave rules: ``pready`` exactly
+                                  first cycle out of reset without a setup phase before it
+                                  fires too). Slave rules: ``pready`` exactly
                                   in access phases; ``pslverr`` only with ``pready``, and
                                   equal to the error table, from the checker's own decode
                                   and its own lock state kept from the bus; ``prdata`` zero

@@ -155,7 +155,8 @@ epoch lasts ``2**14`` cycles, 327.68 us).
 sampled high, as in nibble_scrub; the counter steps at that edge, so in
 cycle n it holds ``T(n) = (TS_RESET + 1 + n) mod 2**44``. A hit whose strobe
 is high in cycle n (sampled at the edge that ends cycle n) has timestamp
-``T(n)``.
+``T(n)``. A strobe sampled at the edge that starts cycle 0 is captured with
+T(-1) = ``TS_RESET``.
 
 Per-cycle rules
 ===============
@@ -354,29 +355,29 @@ Rate targets
 Losses
 ======
 
-=======================================  ==============================================
-case                                     what happens
-=======================================  ==============================================
-strobe while the channel's register is   hit lost; pending count and ``lost_count``
-full and not drained in that cycle       step; status and epoch words before the next
-                                         hit word
-FIFO full                                no push; capture registers hold; hits lost
-                                         only by the rule above; no FIFO word dropped
-ring without space (``next_ptr + 1``     ``wr_req`` not raised; FIFO fills; as above
+==============================================  ==============================================
+case                                            what happens
+==============================================  ==============================================
+strobe while the channel's register is          hit lost; pending count and ``lost_count``
+full and not drained in that cycle              step; status and epoch words before the next
+                                                hit word
+FIFO full                                       no push; capture registers hold; hits lost
+                                                only by the rule above; no FIFO word dropped
+ring without space (``next_ptr + 1``            ``wr_req`` not raised; FIFO fills; as above
 equals ``rd_ptr``, or ``rd_ptr`` at
 or above ``BUF_DEPTH``)
-pending count above ``2**26 - 1``        status word carries ``2**26 - 1``;
-                                         ``lost_count`` still counts every hit
-``lost_count`` at ``2**32 - 1``          holds
-strobe during reset                      ignored, not counted
-reset in operation                       captures, FIFO words, the pending request and
-                                         the pending count discarded, not counted;
-                                         ``lost_count``, ``fifo_hwm``, ``ring_wr_ptr``
-                                         restart at 0
-``wr_gnt`` without ``wr_req``            ignored
-``rd_ptr`` moved backward or past the    interface violation, flagged by the checker;
-write pointer                            unread words may then be overwritten
-=======================================  ==============================================
+pending count above ``2**26 - 1``               status word carries ``2**26 - 1``;
+                                                ``lost_count`` still counts every hit
+``lost_count`` at ``2**32 - 1``                 holds
+strobe sampled at an edge with ``rst_n`` low    ignored, not counted
+reset in operation                              captures, FIFO words, the pending request and
+                                                the pending count discarded, not counted;
+                                                ``lost_count``, ``fifo_hwm``, ``ring_wr_ptr``
+                                                restart at 0
+``wr_gnt`` without ``wr_req``                   ignored
+``rd_ptr`` moved backward or past the           interface violation, flagged by the checker;
+write pointer                                   unread words may then be overwritten
+==============================================  ==============================================
 
 FIFO
 ====
@@ -551,8 +552,8 @@ eb_top_chk       ``wr_req`` held until ``wr_gnt`` with stable ``wr_addr`` and
                  never decrease within an epoch and no hit word is written
                  before an epoch word; ``rd_ptr`` only moves forward, at most
                  to the write pointer, also when it comes back into the ring
-                 after a value outside it; no ``wr_req`` in the ``LATENCY_MIN``
-                 cycles after reset; a request only with a word in the FIFO
+                 after a value outside it; no ``wr_req`` before cycle
+                 ``LATENCY_MIN`` - 1; a request only with a word in the FIFO
                  and never for the ring's last free word
 eb_ring_chk      ``tmr_err`` high exactly in the cycle after a replica
                  disagreement of any unit

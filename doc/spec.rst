@@ -289,6 +289,9 @@ nothing issues from it, since the queue is held empty.
 sampled high; it is phase 0 (a write slot), and cycle n is phase
 ``n mod FRAME_LEN``. Frame f is cycles ``f*FRAME_LEN`` to
 ``f*FRAME_LEN + FRAME_LEN - 1``. The sweep pointer is 0 in cycle 0.
+That edge samples the inputs like any other: ``init_req`` high in the cycle
+before cycle 0 starts an initialization with T = -1, and ``init_busy`` is
+high from cycle 0.
 
 Timing at the defaults
 ----------------------
