@@ -109,7 +109,8 @@ Ports
 All outputs come from flops except ``wr_gnt`` and ``rd_gnt`` (one AND gate
 from the request and the registered slot strobe). With ``TMR_CTRL`` = 1 the
 protected outputs ``mem_en``, ``mem_we``, ``mem_addr`` and ``init_busy`` come
-from three flops through a majority voter.
+from three flops through a majority voter. ``mem_addr`` and ``mem_wdata``
+have no reset, so that both hold when ``rst_n`` is asserted (see `Reset`_).
 
 =====================  =====  ==========  =========================================
 port                   dir    width       meaning
@@ -137,7 +138,9 @@ port                   dir    width       meaning
 ``rd_addr_err``        out    1           address at or above ``DEPTH``; data zero
 ``mem_en``             out    1           SRAM enable
 ``mem_we``             out    1           SRAM write enable
-``mem_addr``           out    ADDR_W      SRAM address, meaningful with ``mem_en``
+``mem_addr``           out    ADDR_W      SRAM address, meaningful with ``mem_en``;
+                                          zero in a cycle with ``mem_en`` low, but
+                                          for the cycle in which ``rst_n`` falls
 ``mem_wdata``          out    CODE_W      SRAM write codeword, meaningful with
                                           ``mem_we``
 ``mem_rdata``          in     CODE_W      SRAM read codeword, one cycle after a read
@@ -345,7 +348,9 @@ field         meaning
 valid         a read occupies this stage
 src_scrub     0: client read, 1: scrub read
 addr_err      address at or above ``DEPTH``: no memory access was made
-wb_ok         a correction of this word may still be written back
+wb_ok         a correction of this word may still be written back; low in a
+              client read token issued while ``init_busy`` is high, cleared
+              by the hazard rule
 addr          the word's address
 ============  ===============================================================
 
@@ -400,7 +405,14 @@ write-backs store the same codeword.
 In a cycle with ``init_busy`` high the queue issues nothing and takes
 nothing, and it is empty at the end of the cycle, whatever the kill would
 have left: the first such cycle flushes it. A result leaving stage S in such
-a cycle is never enqueued and never gives ``wb_drop``. The write-back slots
+a cycle is never enqueued and never gives ``wb_drop``. That alone would not
+cover a client read granted in the last read slot before B: its result
+leaves stage S after ``init_busy`` has fallen, and its correction would be
+written back over a word the initialization has just written. So a client
+read granted while ``init_busy`` is high carries ``wb_ok`` low in its token,
+and its result is never enqueued, whenever it leaves stage S (at
+``FRAME_LEN`` 4 that read is granted in B-2 and its result leaves S in
+B+2). The write-back slots
 of those cycles carry the initialization writes.
 
 The hazard rule
@@ -487,7 +499,8 @@ T+1                    ``init_busy`` high; the write-back queue is flushed at th
                        of this cycle, and nothing issues from it
 T+1 to B               ``init_busy`` high: scrub slots idle whatever ``scrub_en``
                        says; the queue stays empty; results leaving stage S are
-                       reported and counted but never enqueued
+                       reported and counted but never enqueued; client reads
+                       granted here carry ``wb_ok`` low
 W + n * FRAME_LEN      write-back slot n, for n = 0 to ``DEPTH-1``: the
                        initialization write of address n (the pointer) issues and
                        the pointer steps to n+1; from ``DEPTH-1`` it wraps to 0
@@ -539,7 +552,9 @@ kind, a read takes ``READ_LAT`` cycles, and each access reaches memory in
 the cycle after its grant. A client read returns what memory holds at its
 access: a word the initialization has not reached may hold random bits and
 is then reported as uncorrectable, or as corrected, like any other read; a
-correction is not written back. A client write granted in cycle G to
+correction is not written back, also when the result leaves stage S after
+``init_busy`` has fallen: the read's token carries ``wb_ok`` low from its
+grant (see `Write-back queue`_). A client write granted in cycle G to
 address a is stored, but if G comes before a's write-back slot
 W + a * ``FRAME_LEN``, the initialization overwrites it.
 
@@ -623,10 +638,12 @@ yet reached
 client read during an              ``rd_valid`` on         as for any read             a correction is not written back
 initialization                     schedule, data as
                                    stored
-reset asserted                     grants low, outputs                                 ``mem_en``, ``mem_we`` low at once;
-                                   at reset values                                     in-flight and queued work discarded;
-                                                                                       an initialization aborted; contents
-                                                                                       never touched
+reset asserted                     grants low, outputs                                 ``mem_en``, ``mem_we`` low at once,
+                                   at reset values                                     address and data held to the next
+                                                                                       edge; in-flight and queued work
+                                                                                       discarded; an initialization aborted;
+                                                                                       contents never touched but a write
+                                                                                       cut short at its own address
 =================================  ======================  ==========================  ====================================
 
 Report pulses last one cycle, in the cycle after the result left stage S
@@ -721,7 +738,8 @@ register                  unit             bits per replica
 frame counter (one-hot)   ns_slot_sched    ``FRAME_LEN``
 sweep pointer             ns_slot_sched    ``ADDR_W``
 initialization flag       ns_slot_sched    1
-memory command            ns_mem_port      en, we, ``ADDR_W`` address
+memory command            ns_mem_port      en, we
+memory address            ns_mem_port      ``ADDR_W`` address, without reset
 stage-M token             ns_mem_port      token
 stage D, C, S tokens      ns_ecc_pipe      token each
 write snoop               ns_wr_port       valid, ``ADDR_W`` address
@@ -783,6 +801,24 @@ whose write-back was pending keeps its single-bit error until a later read
 or sweep corrects it. Data registers (captured codewords, syndrome, queue
 codewords, ``mem_wdata``) are not reset; nothing reads them before they are
 loaded.
+
+**The address and data pins hold at the assertion.** ``mem_addr`` and
+``mem_wdata`` come from registers without reset: when ``rst_n`` falls they
+keep their value until the next rising edge of ``clk``, and only ``mem_en``
+and ``mem_we`` change at once. From that edge on ``mem_addr`` is 0, since
+nothing issues during reset, and ``mem_wdata`` holds. So the SRAM, which
+samples its pins at the rising edge, sees the address and codeword of an
+access in progress unchanged however close to that edge ``rst_n`` falls;
+no write can go to an address nobody asked for. A write to address A that
+is on the pins when ``rst_n`` falls may be cut short: it is written in full
+if ``mem_we`` fell after the macro's hold time, not at all if it fell before
+its setup time, and inside that window the macro may leave A with its old
+codeword, its new one, or a mix of their bits. A mix that is not a codeword
+is reported by the next read or sweep of A like any other upset; every other
+word is untouched. ``mem_addr`` is unknown from power-up until the first
+edge of ``clk``, so a reset at power-up must span at least one rising edge;
+otherwise the address replicas may still disagree in cycle 0, which
+``tmr_err`` and ``upset_count`` would report.
 
 Units and interfaces
 ====================
@@ -959,7 +995,9 @@ unit                  instances
 ``ns_slot_sched``     ``u_frame_tmr`` (one-hot frame counter),
                       ``u_sweep_tmr`` (sweep pointer), ``u_init_tmr``
                       (initialization flag)
-``ns_mem_port``       ``u_cmd_tmr`` (en, we, address), ``u_token_tmr``
+``ns_mem_port``       ``u_cmd_tmr`` (en, we), ``u_addr_tmr`` (address, no
+                      reset: ``ns_tmr_reg`` with ``ASYNC_RESET`` 0),
+                      ``u_token_tmr``
 ``ns_ecc_pipe``       ``u_token_d_tmr``, ``u_token_c_tmr``, ``u_token_s_tmr``
 ``ns_wr_port``        ``u_snoop_tmr``
 ``ns_scrub_ctrl``     ``u_queue_tmr`` (valid and address of every entry)
@@ -972,9 +1010,14 @@ write-back slot the initialization command when it is enabled and the
 write-back command otherwise, nothing in other slots. The two write-back
 slot sources are never enabled together: while ``init_busy`` is high the
 queue issues nothing. Its ``mem_en``,
-``mem_we``, address and stage-M token flops load every cycle (all zero in a
-cycle with nothing to issue); the write data loads only with an enabled
-write.
+``mem_we``, address and stage-M token flops load every cycle. The address
+loads the selected command's address only when that command is enabled, and
+the token the selected token only when it is valid, so both are all zero in
+a cycle with nothing to issue, whatever a source with no request carries (a
+client's address lines, the sweep pointer with ``scrub_en`` low, an
+address at or above ``DEPTH``). The write data loads only with an enabled
+write. The address register has no reset (its replicas hold at the
+assertion of ``rst_n``); the enables and the token reset to zero.
 
 Assertions
 ==========
@@ -1002,7 +1045,9 @@ ns_pipe_chk      a token leaves S exactly three cycles after it was in M;
 ns_memp_chk      at most one source asks per cycle, and only in its slot (the
                  initialization command only in the write-back slot, as a
                  write); the pins and the stage-M token carry what was asked
-                 one cycle before
+                 one cycle before; ``mem_addr`` zero and the stage-M token
+                 all zero in a cycle after nothing was asked; a client read
+                 token issued while ``init_busy`` is high has ``wb_ok`` low
 ns_scrub_chk     a write-back issues only in a write-back slot, from a live
                  entry, with a zero-syndrome codeword, never after a client
                  write to its address since its read; no silent overflow; one
