@@ -155,20 +155,21 @@ module nibble_scrub
       .DEPTH (DEPTH),
       .ADDR_W(ADDR_W)
   ) u_rd_port (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sched_all_slot_g (sched_all_slot_g),
-      .rd_req           (rd_req),
-      .rd_addr          (rd_addr),
-      .rd_gnt           (rd_gnt),
-      .rdp_memp_cmd_g   (rdp_memp_cmd_g),
-      .rdp_memp_token_g (rdp_memp_token_g),
-      .pipe_all_result_s(pipe_all_result_s),
-      .rd_data          (rd_data),
-      .rd_valid         (rd_valid),
-      .rd_corrected     (rd_corrected),
-      .rd_uncorrectable (rd_uncorrectable),
-      .rd_addr_err      (rd_addr_err)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sched_all_slot_g     (sched_all_slot_g),
+      .sched_all_init_busy_q(sched_all_init_busy_q),
+      .rd_req               (rd_req),
+      .rd_addr              (rd_addr),
+      .rd_gnt               (rd_gnt),
+      .rdp_memp_cmd_g       (rdp_memp_cmd_g),
+      .rdp_memp_token_g     (rdp_memp_token_g),
+      .pipe_all_result_s    (pipe_all_result_s),
+      .rd_data              (rd_data),
+      .rd_valid             (rd_valid),
+      .rd_corrected         (rd_corrected),
+      .rd_uncorrectable     (rd_uncorrectable),
+      .rd_addr_err          (rd_addr_err)
   );
 
   ns_mem_port #(

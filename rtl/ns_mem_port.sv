@@ -1,6 +1,7 @@
 // Memory command register (stage M): picks the one source the slot strobe
 // allows, registers its command and read token, and drives every SRAM pin
-// from flops. Enable, write enable, address and token are triplicated.
+// from flops. Enable, write enable, address and token are triplicated; the
+// address and write data have no reset, so they hold when rst_n falls.
 module ns_mem_port
   import ns_pkg::*;
   import ns_tmr_pkg::*;
@@ -32,11 +33,10 @@ module ns_mem_port
   typedef ns_types#(DATA_W, ADDR_W)::mem_cmd_t mem_cmd_t;
   typedef ns_types#(DATA_W, ADDR_W)::token_t token_t;
 
-  // Protected part of the command: enable, write enable and address.
+  // Protected part of the command that reset clears: enable and write enable.
   typedef struct packed {
-    logic              en;
-    logic              we;
-    logic [ADDR_W-1:0] addr;
+    logic en;
+    logic we;
   } cmd_ctrl_t;
 
   localparam int unsigned NUM_REP = num_replicas(TMR_CTRL);
@@ -51,22 +51,30 @@ module ns_mem_port
     $fatal(1, "ns_mem_port: TMR_CTRL must be 0 or 1");
   end
 
-  mem_cmd_t                sel_cmd_g;
-  token_t                  sel_token_g;
-  logic                    sel_en_g;
-  logic                    sel_we_g;
-  logic      [NUM_REP-1:0] cmd_en_rep;
-  cmd_ctrl_t [NUM_REP-1:0] cmd_d_rep;
+  mem_cmd_t                            sel_cmd_g;
+  token_t                              sel_token_g;
+  logic                                sel_en_g;
+  logic                                sel_we_g;
+  logic      [ ADDR_W-1:0]             sel_addr_g;
+  logic      [NUM_REP-1:0]             cmd_en_rep;
+  cmd_ctrl_t [NUM_REP-1:0]             cmd_d_rep;
   /* verilator lint_off UNUSEDSIGNAL */  // one next state serves all replicas, so only voter 0 is read
-  cmd_ctrl_t [NUM_REP-1:0] cmd_q_rep;
+  cmd_ctrl_t [NUM_REP-1:0]             cmd_q_rep;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    cmd_mismatch;
-  logic      [NUM_REP-1:0] token_en_rep;
-  token_t    [NUM_REP-1:0] token_d_rep;
+  logic                                ctrl_mismatch;
+  logic      [NUM_REP-1:0]             addr_en_rep;
+  logic      [NUM_REP-1:0][ADDR_W-1:0] addr_d_rep;
   /* verilator lint_off UNUSEDSIGNAL */  // as above
-  token_t    [NUM_REP-1:0] token_q_rep;
+  logic      [NUM_REP-1:0][ADDR_W-1:0] addr_q_rep;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    token_mismatch;
+  logic                                addr_mismatch;
+  logic                                cmd_mismatch;
+  logic      [NUM_REP-1:0]             token_en_rep;
+  token_t    [NUM_REP-1:0]             token_d_rep;
+  /* verilator lint_off UNUSEDSIGNAL */  // as above
+  token_t    [NUM_REP-1:0]             token_q_rep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                token_mismatch;
 
   // Only the slot strobe selects: a source's command is never looked at
   // outside its own slot, so no source can steal another's access. The
@@ -90,17 +98,22 @@ module ns_mem_port
         sel_cmd_g = scrub_memp_wbcmd_g;
       end
     end
-    sel_en_g = sel_cmd_g.en;
-    sel_we_g = sel_cmd_g.en & sel_cmd_g.we;
+    sel_en_g   = sel_cmd_g.en;
+    sel_we_g   = sel_cmd_g.en & sel_cmd_g.we;
+    // A source without a request still drives its address (a client's
+    // address lines, the sweep pointer with scrub_en low): it must not
+    // reach the pins.
+    sel_addr_g = sel_cmd_g.en ? sel_cmd_g.addr : '0;
   end
 
   // The whole command loads every cycle: in a cycle with nothing to issue
-  // the selection is all zero, so mem_en and mem_we fall and the address
-  // returns to zero.
+  // mem_en and mem_we fall and the address returns to zero.
   always_comb begin
     for (int i = 0; i < int'(NUM_REP); i++) begin
-      cmd_en_rep[i] = 1'b1;
-      cmd_d_rep[i]  = '{en: sel_en_g, we: sel_we_g, addr: sel_cmd_g.addr};
+      cmd_en_rep[i]  = 1'b1;
+      cmd_d_rep[i]   = '{en: sel_en_g, we: sel_we_g};
+      addr_en_rep[i] = 1'b1;
+      addr_d_rep[i]  = sel_addr_g;
     end
   end
 
@@ -114,8 +127,29 @@ module ns_mem_port
       .en_rep  (cmd_en_rep),
       .d_rep   (cmd_d_rep),
       .q_rep   (cmd_q_rep),
-      .mismatch(cmd_mismatch)
+      .mismatch(ctrl_mismatch)
   );
+
+  // No reset: an asynchronous clear would move the address under a write
+  // that the SRAM is about to sample, and store its codeword at another word.
+  // Loading every cycle, it is zero from the first edge in reset.
+  ns_tmr_reg #(
+      .WIDTH      (ADDR_W),
+      .TMR_CTRL   (TMR_CTRL),
+      .RESET_VALUE('0),
+      .ASYNC_RESET(1'b0)
+  ) u_addr_tmr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en_rep  (addr_en_rep),
+      .d_rep   (addr_d_rep),
+      .q_rep   (addr_q_rep),
+      .mismatch(addr_mismatch)
+  );
+
+  always_comb begin
+    cmd_mismatch = ctrl_mismatch | addr_mismatch;
+  end
 
   // Write data is covered by the code itself and needs no replicas or reset:
   // nothing reads it before a write loads it.
@@ -125,10 +159,10 @@ module ns_mem_port
     end
   end
 
-  // The token loads every cycle too; outside a read slot it is all zero.
+  // The token loads every cycle too; outside an issued read it is all zero.
   always_comb begin
     token_en_rep = '1;
-    token_d_rep  = {NUM_REP{sel_token_g}};
+    token_d_rep  = {NUM_REP{sel_token_g.valid ? sel_token_g : '0}};
   end
 
   ns_tmr_reg #(
@@ -147,7 +181,7 @@ module ns_mem_port
   always_comb begin
     mem_en             = cmd_q_rep[0].en;
     mem_we             = cmd_q_rep[0].we;
-    mem_addr           = cmd_q_rep[0].addr;
+    mem_addr           = addr_q_rep[0];
     memp_pipe_token_m  = token_q_rep[0];
     memp_rep_tmr_err_m = cmd_mismatch | token_mismatch;
   end

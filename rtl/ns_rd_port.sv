@@ -13,6 +13,7 @@ module ns_rd_port
     /* verilator lint_off UNUSEDSIGNAL */  // only the read strobe concerns this port
     input  slot_t                                               sched_all_slot_g,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                sched_all_init_busy_q,
     input  logic                                                rd_req,
     input  logic                                   [ADDR_W-1:0] rd_addr,
     output logic                                                rd_gnt,
@@ -66,7 +67,9 @@ module ns_rd_port
     rdp_memp_token_g.valid     = rd_gnt;
     rdp_memp_token_g.src_scrub = 1'b0;
     rdp_memp_token_g.addr_err  = ~rd_in_range_g;
-    rdp_memp_token_g.wb_ok     = 1'b1;
+    // The initialization will rewrite the word, perhaps before this read's
+    // result leaves stage S after init_busy has fallen: no write-back.
+    rdp_memp_token_g.wb_ok     = ~sched_all_init_busy_q;
     rdp_memp_token_g.addr      = rd_addr;
   end
 

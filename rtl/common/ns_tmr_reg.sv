@@ -1,15 +1,19 @@
 // Triplicated register with one majority voter per replica, voter refresh and a
-// disagreement flag. With TMR_CTRL = 0 it is a single plain register.
+// disagreement flag. With TMR_CTRL = 0 it is a single plain register; with
+// ASYNC_RESET = 0 its replicas have no reset (an SRAM address that must hold).
 module ns_tmr_reg
   import ns_tmr_pkg::*;
 #(
     parameter int unsigned WIDTH = 1,
     parameter int unsigned TMR_CTRL = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter bit ASYNC_RESET = 1'b1,
     localparam int unsigned NUM_REP = num_replicas(TMR_CTRL)
 ) (
     input  logic                          clk,
+    /* verilator lint_off UNUSEDSIGNAL */  // not read when ASYNC_RESET is 0
     input  logic                          rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [NUM_REP-1:0]            en_rep,
     input  logic [NUM_REP-1:0][WIDTH-1:0] d_rep,
     output logic [NUM_REP-1:0][WIDTH-1:0] q_rep,
@@ -30,15 +34,28 @@ module ns_tmr_reg
 
   // Each replica reloads from its own voter when not enabled, so an upset
   // is healed in the next cycle and upsets in different cycles never add up.
+  // Without a reset the replicas keep their value at the assertion of rst_n
+  // and until the next edge; RESET_VALUE is then unused.
   for (genvar i = 0; i < NUM_REP; i++) begin : gen_replica
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        replica_q[i] <= RESET_VALUE;
-      end else if (en_rep[i]) begin
-        replica_q[i] <= d_rep[i];
-      end else begin
-        replica_q[i] <= q_rep[i];
+    if (ASYNC_RESET) begin : gen_reset
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          replica_q[i] <= RESET_VALUE;
+        end else if (en_rep[i]) begin
+          replica_q[i] <= d_rep[i];
+        end else begin
+          replica_q[i] <= q_rep[i];
+        end
+      end
+    end else begin : gen_no_reset
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (en_rep[i]) begin
+          replica_q[i] <= d_rep[i];
+        end else begin
+          replica_q[i] <= q_rep[i];
+        end
       end
     end
   end
