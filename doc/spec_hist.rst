@@ -557,6 +557,18 @@ the readout FIFO storage are not reset; nothing reads them before they are
 written. Both banks' contents are unknown after power-up; CLEAR zeroes them.
 A reset in any state discards the period and the readout in progress.
 
+The RAM pins are decoded from the pipeline's registers with their enables
+(address and data zero while the enable is low), so when ``rst_n`` falls the
+write enables and the write addresses and data all change at once. A RAM
+that samples its pins at the next rising edge may then store a write cut
+short by the assertion at another bin, or a mix of codewords. That cannot
+outlive the reset: INIT and CLEAR follow every reset and write the zero
+codeword to every bin of both banks before the first event is accepted,
+and no bin is read before CLEAR has written it. The block therefore keeps
+the pins combinational from its registers (one cycle less from acceptance
+to the RAM) instead of holding the addresses through the assertion, as
+nibble_scrub must, whose memory contents survive reset.
+
 Units and interfaces
 ====================
 
