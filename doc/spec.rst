@@ -1200,7 +1200,7 @@ high then and some count was nonzero.
 Formal proofs
 -------------
 
-``make formal`` proves six control properties with SymbiYosys in prove mode
+``make formal`` proves eight control properties with SymbiYosys in prove mode
 (unbounded), from three harnesses in ``tests/formal``. Each harness writes
 its properties as clocked one-expression assertions over its own helper
 state (reference phase, histories, counters) and reads internal state by
@@ -1217,7 +1217,7 @@ no.    property                    harness            parameters      engine    
 2      grant only with a request   ns_formal_top      reduced, four   k-induction  PASS, 10 s
        in its own slot, and                           sets
        always there
-3      token leaves S exactly      ns_formal_pipe,    full, TMR_CTRL  k-induction  PASS, 32 s
+3      token leaves S exactly      ns_formal_pipe,    full, TMR_CTRL  k-induction  PASS, 23 s
        three cycles after M;       ns_formal_top      1 and 0;
        ``rd_valid`` exactly                           reduced, four
        READ_LAT after ``rd_gnt``                      sets
@@ -1225,12 +1225,20 @@ no.    property                    harness            parameters      engine    
        address a client wrote                         sets
        after the read that found
        the error
-5      no access at or above       ns_formal_top      reduced, four   k-induction  PASS, 14 s
+5      no access at or above       ns_formal_top      reduced, four   k-induction  PASS, 13 s
        ``DEPTH``; ``mem_we`` only                     sets
        after a write or
        write-back slot
-6      an uncorrectable result     ns_formal_top      reduced, four   k-induction  PASS, 32 s
+6      an uncorrectable result     ns_formal_top      reduced, four   k-induction  PASS, 26 s
        never enters the queue                         sets
+7      ``mem_addr`` zero in every  ns_formal_top      reduced, four   k-induction  PASS, 8 s
+       cycle with ``mem_en`` low                      sets
+       (but the cycle in which
+       ``rst_n`` falls)
+8      no write-back of a          ns_formal_top      reduced, four   k-induction  PASS, 11 s
+       correction found by a                          sets
+       client read granted while
+       ``init_busy`` was high
 =====  ==========================  =================  ==============  ===========  ==========
 
 The four sets are ``FRAME_LEN`` 4 and 5, each with ``TMR_CTRL`` 1 and 0.
@@ -1238,8 +1246,9 @@ Full: ``DATA_W`` 32 and ``ADDR_W`` 12, with ``DEPTH`` 4096 at ``FRAME_LEN``
 4 and 3000 at 5. Reduced: ``DATA_W`` 8, ``ADDR_W`` 3, ``DEPTH`` 5, which
 leaves out-of-range addresses. The engine is ``smtbmc yices``, base case
 and induction step to depth 24. Times are the sum of sby's clock times over
-a property's tasks (the status file's seconds) in the ``make formal`` of
-one CI run on 8 cores, on the RTL with the memory initialization sweep.
+a property's tasks (the status file's seconds) in one ``make
+formal-nibble_scrub`` run with ``JOBS`` 4 on a shared 8-core machine, on the
+RTL whose memory address loads only with an enabled command.
 
 The assertions of each property, in the harness and as concurrent SVA in
 the bound checkers:
@@ -1264,6 +1273,8 @@ no.    harness assertions                            bound checker assertions
        ``a_mem_we_slot``                             ``a_mem_no_oor_access``, ``a_mem_we_slot``
 6      ``a_queue_uncorr_not_queued``,                ns_scrub_chk: ``a_uncorrectable_not_queued``,
        ``a_queue_syndrome_zero``                     ``a_queue_syndrome_zero``
+7      ``a_addr_zero_when_idle``                     ns_memp_chk: ``a_pins_addr_idle``
+8      ``a_init_no_writeback_of_init_read``          ns_top_chk: ``a_init_read_no_writeback``
 =====  ============================================  ==============================================
 
 In simulation the ring assertions of ns_sched_chk see legal ring states
@@ -1299,13 +1310,30 @@ at clock edges only. No upset is injected during a proof; that a single
 upset is outvoted is shown by the tests.
 
 Property 4 is stated from the pins and reports alone. In a read's report
-cycle, ``corr_pulse`` for the watched address, without ``wb_drop``, from a
-read of that address at the pins four cycles earlier, with no client write
-of the address at the pins in the three cycles between, adds one to a
-count; a client write of the address clears it, and every write-back of the
-address at the pins must find it above zero and takes one. A client write
-is a write at the pins in the cycle after a write slot, a write-back one in
-the cycle after a write-back slot, by the reference schedule.
+cycle, ``corr_pulse`` for the watched address, without ``wb_drop`` and with
+``init_busy`` low in the cycle before, from a read of that address at the
+pins four cycles earlier whose command issued with ``init_busy`` low, with
+no client write of the address at the pins in the three cycles between,
+adds one to a count; a client write of the address clears it, and every
+write-back of the address at the pins must find it above zero and takes
+one. A client write is a write at the pins in the cycle after a write slot,
+a write-back one in the cycle after a write-back slot with ``init_busy``
+low, by the reference schedule.
+
+Property 7 is the address at rest: whenever ``mem_en`` is low, ``mem_addr``
+is zero, out of reset and from the first edge in reset on. The address
+register has no reset, so two cycles are left out: the first cycle of the
+trace (the assumed reset, in which the address replicas hold any values)
+and any cycle in which ``rst_n`` has just fallen, where the address holds
+until the next edge (see `Reset`_). No assumption is made about the address
+replicas; from the first edge on they load the same value every cycle.
+
+Property 8 is stated from the pins and reports too: a write-back of the
+watched address at the pins needs a correction of it counted as in property
+4, since the last cycle with ``init_busy`` high, so from a read whose command
+issued with ``init_busy`` low. A client read granted in the last read slot
+before B, whose result leaves stage S after ``init_busy`` has fallen, gives
+no such correction, and its word was just rewritten by the initialization.
 
 Every property was shown to fail on a faulty copy of the RTL (the product
 is unchanged): a plain rotating frame ring and a strobe decoded from the
@@ -1314,7 +1342,18 @@ the write slot (2); a stage skipped and a lost stage-C snoop in the
 pipeline, and ``rd_valid`` raised for scrub results (3); the queue kill
 removed and the stage-S snoop lost (4, also with the helper invariants
 removed); a read without the range check and a read command with write
-enable (5); corrections taken for any nonzero syndrome (6).
+enable (5); corrections taken for any nonzero syndrome (6). Properties 7
+and 8 fail on the RTL before the revision that mended them, in which the
+address loaded the selected source's address with or without its enable
+and client read tokens always carried ``wb_ok``: the base case of 7 fails at
+step 4 (a write slot without a request puts ``wr_addr`` on ``mem_addr``
+with ``mem_en`` low), at ``FRAME_LEN`` 4 and 5; a bounded check of 8 to depth 45, with the
+helper invariants left out, fails at step 27 (``FRAME_LEN`` 4) and 32
+(``FRAME_LEN`` 5), with ``TMR_CTRL`` 1 and 0, where a read granted in B-2
+finds a correction that is written back after B over the word the
+initialization wrote; its prove tasks there fail on ``h_watch_count_exact``.
+A base case of 24 steps cannot reach the end of an initialization at
+``DEPTH`` 5, hence the deeper bounded check.
 
 Implementation
 ==============

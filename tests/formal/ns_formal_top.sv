@@ -1,9 +1,8 @@
-// Formal harness of the whole block: grants, read latency, the write-back
-// hazard rule on one symbolic address, memory access rules, and the
-// write-back queue closed to uncorrectable results. Every input is free, the
-// initialization request included; the only assumptions are a reset in the
-// first cycle and a constant watched address.
-// Formal only: its own registers start from known values.
+// Formal harness of the whole block: grants, read latency, the hazard rule on
+// one symbolic address, memory access rules, no uncorrectable word queued, the
+// address at rest and no write-back from a read granted during an
+// initialization. Every input is free but a reset in the first cycle and a
+// constant watched address. Formal only: its registers start from known values.
 module ns_formal_top
   import ns_pkg::*;
 #(
@@ -210,6 +209,25 @@ module ns_formal_top
   assert property (@(posedge clk) !mem_we || (mem_en && (after_write_slot || after_writeback_slot)));
 
   // ---------------------------------------------------------------------------
+  // Address at rest: mem_addr is zero in every cycle with mem_en low, out of
+  // reset and from the first edge in reset on. Having no reset, it holds its
+  // value in the cycle in which rst_n falls, and is unknown in the first.
+  // ---------------------------------------------------------------------------
+  logic rst_n_q = 1'b1;
+  logic addr_may_hold;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
+  always_comb begin
+    addr_may_hold = first_cycle_q || (!rst_n && rst_n_q);
+  end
+
+  a_addr_zero_when_idle :
+  assert property (@(posedge clk) addr_may_hold || mem_en || (mem_addr == '0));
+
+  // ---------------------------------------------------------------------------
   // Hazard rule on the watched address, from the pins and reports alone.
   // clean_count_q counts the corrections of the watched word that entered the
   // queue from a read no client write overtook; a client write of the word
@@ -224,7 +242,10 @@ module ns_formal_top
   logic [WATCH_COUNT_W-1:0] clean_count_q;
 
   always_comb begin
-    watch_read = mem_en && !mem_we && (mem_addr == watch_addr);
+    // A read at the pins whose command issued while init_busy was high is a
+    // client read granted during an initialization: its token carries wb_ok
+    // low, so its correction never enters the queue.
+    watch_read = mem_en && !mem_we && (mem_addr == watch_addr) && !init_busy_q;
     watch_client_write = client_write && (mem_addr == watch_addr);
     watch_writeback = mem_we && after_writeback_slot && !init_write_q && (mem_addr == watch_addr);
     // The report of a read accessed REPORT_LAT cycles ago, corrected, not
@@ -254,6 +275,27 @@ module ns_formal_top
 
   a_hazard_wb_not_overtaken :
   assert property (@(posedge clk) !watch_writeback || (clean_count_q != '0));
+
+  // ---------------------------------------------------------------------------
+  // No write-back from a read granted during an initialization: a write-back
+  // of the watched word at the pins needs a correction of it entering the
+  // queue since init_busy was last high, from a read whose command issued
+  // with init_busy low. Client writes do not matter here (property above).
+  // ---------------------------------------------------------------------------
+  logic init_wb_allowed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_wb_allowed_q <= 1'b0;
+    end else if (init_busy) begin
+      init_wb_allowed_q <= 1'b0;
+    end else if (watch_enqueued) begin
+      init_wb_allowed_q <= 1'b1;
+    end
+  end
+
+  a_init_no_writeback_of_init_read :
+  assert property (@(posedge clk) !watch_writeback || init_wb_allowed_q);
 
   // Induction helpers, true of a correct design and proved with the rest:
   // the schedule keeps the reference phase, and the count is exactly the

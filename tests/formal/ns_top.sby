@@ -23,6 +23,14 @@ queue_fl4_tmr1 queue fl4_tmr1
 queue_fl5_tmr1 queue fl5_tmr1
 queue_fl4_tmr0 queue fl4_tmr0
 queue_fl5_tmr0 queue fl5_tmr0
+addr_fl4_tmr1 addr fl4_tmr1
+addr_fl5_tmr1 addr fl5_tmr1
+addr_fl4_tmr0 addr fl4_tmr0
+addr_fl5_tmr0 addr fl5_tmr0
+init_fl4_tmr1 init fl4_tmr1
+init_fl5_tmr1 init fl5_tmr1
+init_fl4_tmr0 init fl4_tmr0
+init_fl5_tmr0 init fl5_tmr0
 
 [options]
 mode prove
@@ -43,6 +51,8 @@ latency: chformal -assert -remove ns_formal_top/a_* ns_formal_top/a_latency_* %d
 hazard: chformal -assert -remove ns_formal_top/a_* ns_formal_top/a_hazard_* %d
 mem: chformal -assert -remove ns_formal_top/a_* ns_formal_top/a_mem_* %d
 queue: chformal -assert -remove ns_formal_top/a_* ns_formal_top/a_queue_* %d
+addr: chformal -assert -remove ns_formal_top/a_* ns_formal_top/a_addr_* %d
+init: chformal -assert -remove ns_formal_top/a_* ns_formal_top/a_init_* %d
 
 [files]
 rtl rtl
