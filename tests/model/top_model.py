@@ -4,6 +4,14 @@ One call of cycle() is one clock cycle: it takes that cycle's inputs (rst_n incl
 mem_rdata on the pins, returns every output of that cycle and moves to the next cycle. It covers
 the memory initialization sweep, the corrected-bit index and syndrome on the reports and the
 three saturating error counters as well.
+
+A call with rst_n low is a cycle in which reset is asserted: rst_n falls at some time after the
+edge that starts it (or was already low at that edge), and the outputs returned are those after
+the assertion. mem_addr and mem_wdata come from registers without reset: in the cycle in which
+rst_n falls they still show what the edge that started it loaded; the next edge, in reset, loads
+an address of 0 (nothing issues in reset) and mem_wdata holds. The model starts in reset after the
+first edge, which a power-up reset must span; before that edge mem_addr is unknown
+(power_up_outputs()).
 """
 
 from collections import namedtuple
@@ -19,6 +27,7 @@ PHASE_SCRUB = 2
 PHASE_WRITEBACK = 3
 
 Token = namedtuple("Token", "valid src_scrub addr_err wb_ok addr")
+# The stage-M token of a cycle after a slot in which no read issued: all zero.
 NO_TOKEN = Token(False, False, False, False, 0)
 
 # Outputs in the order the bench samples them.
@@ -76,7 +85,8 @@ class TopModel:
         self.init_last_q = False        # init_done's one-cycle delay register
         self.m_en = False
         self.m_we = False
-        # Command address and write data are not reset; keep the old values.
+        # The address and write data registers have no reset: both hold at the assertion. The
+        # model starts after the first edge of a power-up reset, which loaded an address of 0.
         self.m_addr = getattr(self, "m_addr", 0)
         self.m_wdata = getattr(self, "m_wdata", 0)
         self.tok_m = NO_TOKEN
@@ -96,6 +106,15 @@ class TopModel:
             "corr_count": 0, "uncorr_count": 0, "upset_count": 0,
         }
         self.in_reset = True
+
+    def power_up_outputs(self):
+        """Outputs at power-up with rst_n low, before the first clock edge: the asynchronous
+        reset has cleared every reset register, mem_addr and mem_wdata (no reset) are unknown
+        (None), as is rd_data, which only a response loads; no grant, since the slot strobes
+        are cleared."""
+        outs = dict(self._outputs(0, 0))
+        outs.update(mem_addr=None, mem_wdata=None, rd_data=None)
+        return outs
 
     def encode(self, data):
         return hsiao.encode(data, self.data_w)
@@ -138,7 +157,11 @@ class TopModel:
         init_busy = self.init_busy
         if not rst_n:
             self.reset()
-            return self._outputs(0, 0)
+            outs = self._outputs(0, 0)
+            # The edge that ends a reset cycle samples rst_n low: nothing issues, so the address
+            # register loads 0; the write data holds.
+            self.m_addr = 0
+            return outs
         outs = self._outputs(wr_req, rd_req)
         if self.in_reset:
             self.in_reset = False
@@ -156,7 +179,9 @@ class TopModel:
         rd_gnt = outs["rd_gnt"]
         rd_in_range = rd_addr < depth
         rd_cmd = (rd_gnt and rd_in_range, False, rd_addr, 0)
-        rd_token = Token(bool(rd_gnt), False, not rd_in_range, True, rd_addr)
+        # A read granted while an initialization runs never writes its correction back, even
+        # when its result leaves stage S after init_busy has fallen: wb_ok low from the grant.
+        rd_token = Token(bool(rd_gnt), False, not rd_in_range, not init_busy, rd_addr)
 
         # Scrub read of the sweep pointer; none while an initialization runs.
         scrub_issue = phase == PHASE_SCRUB and bool(scrub_en) and not init_busy
@@ -226,10 +251,16 @@ class TopModel:
             token_m = scrub_token
         elif phase == PHASE_WRITEBACK:
             cmd = wb_cmd
+        # The address loads only with an issued command and is zero otherwise, whatever the
+        # slot's source drives (a client's address lines, the sweep pointer, an address at or
+        # above DEPTH); the write data loads only with an issued write. The stage-M token is
+        # all zero unless a read issues.
         if cmd is not None and cmd[0]:
             next_m = (True, cmd[1], cmd[2], cmd[3] if cmd[1] else self.m_wdata)
         else:
-            next_m = (False, False, self.m_addr, self.m_wdata)
+            next_m = (False, False, 0, self.m_wdata)
+        if not token_m.valid:
+            token_m = NO_TOKEN
 
         # Pipeline stages D, C, S with the snoop clear.
         next_tok_d = self.tok_m
