@@ -1,5 +1,7 @@
 """ns_tmr_reg bench: reset value, load, hold, single-replica upsets outvoted and healed by refresh,
-checked against a replica-level model written from the specification's port list.
+checked against a replica-level model written from the specification's port list. With
+ASYNC_RESET 0 (the memory address register) the replicas have no reset: they hold when rst_n
+falls and go on loading and voting at every edge, in reset as out of it.
 """
 
 import os
@@ -8,10 +10,12 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 WIDTH = int(os.environ["NS_WIDTH"])
 TMR_CTRL = int(os.environ["NS_TMR_CTRL"])
 RESET_VALUE = int(os.environ["NS_RESET_VALUE"])
+ASYNC_RESET = int(os.environ.get("NS_ASYNC_RESET", "1"))
 NUM_REP = 3 if TMR_CTRL else 1
 MASK = (1 << WIDTH) - 1
 
@@ -37,13 +41,17 @@ def unpack(word):
 
 class TmrModel:
     """Replica i loads d_rep[i] when en_rep[i], else its own voted value; each voter is the
-    bitwise majority of the three replicas."""
+    bitwise majority of the three replicas. With ASYNC_RESET the replicas clear to RESET_VALUE
+    at once when rst_n falls and stay there while it is low; without, reset changes nothing and
+    their value is unknown (None) until they first load."""
 
     def __init__(self):
-        self.reps = [RESET_VALUE] * NUM_REP
+        self.reps = [RESET_VALUE] * NUM_REP if ASYNC_RESET else [None] * NUM_REP
 
     def reset(self):
-        self.reps = [RESET_VALUE] * NUM_REP
+        """rst_n falls."""
+        if ASYNC_RESET:
+            self.reps = [RESET_VALUE] * NUM_REP
 
     def voted(self):
         return majority(self.reps)
@@ -51,8 +59,15 @@ class TmrModel:
     def mismatch(self):
         return int(TMR_CTRL == 1 and len(set(self.reps)) > 1)
 
-    def clock(self, en_bits, d_values):
-        vote = self.voted()
+    def known(self):
+        return None not in self.reps
+
+    def clock(self, en_bits, d_values, in_reset=False):
+        """A rising edge; in_reset: rst_n low at it."""
+        if in_reset and ASYNC_RESET:
+            self.reps = [RESET_VALUE] * NUM_REP
+            return
+        vote = self.voted() if self.known() else None
         self.reps = [d_values[i] if (en_bits >> i) & 1 else vote for i in range(NUM_REP)]
 
 
@@ -86,11 +101,11 @@ class Bench:
         await Timer(1, unit="ns")
         return q_rep, mismatch
 
-    async def cycle(self, en_bits, d_values, where):
+    async def cycle(self, en_bits, d_values, where, in_reset=False):
         """Drive inputs for one cycle, let the edge happen, update the model and check."""
         self.drive(en_bits, d_values)
         await RisingEdge(self.dut.clk)
-        self.model.clock(en_bits, d_values)
+        self.model.clock(en_bits, d_values, in_reset)
         self.cycles += 1
         return await self.check(where)
 
@@ -142,14 +157,30 @@ class Bench:
 
 async def start(dut, seed):
     bench = Bench(dut, seed)
-    Clock(dut.clk, 20, unit="ns").start()
-    dut.rst_n.value = 0
-    bench.drive(bench.rng.getrandbits(NUM_REP), [bench.rng.getrandbits(WIDTH) for _ in range(NUM_REP)])
-    await Timer(5, unit="ns")
-    await bench.check("in reset")
-    for _ in range(3):
+    all_en = (1 << NUM_REP) - 1
+    if ASYNC_RESET:
+        Clock(dut.clk, 20, unit="ns").start()
+        dut.rst_n.value = 0
+        bench.drive(bench.rng.getrandbits(NUM_REP),
+                    [bench.rng.getrandbits(WIDTH) for _ in range(NUM_REP)])
+        await Timer(5, unit="ns")
+        await bench.check("in reset")
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+            bench.model.clock(bench.last_en, bench.last_d, in_reset=True)
+            await bench.check("reset held across an edge")
+    else:
+        # Unknown from power-up until the first load, which reset does not prevent: every
+        # replica loads at the first edge, in reset, then loads or refreshes at every edge.
+        bench.drive(all_en, [bench.rng.getrandbits(WIDTH)] * NUM_REP)
+        dut.rst_n.value = 0
+        Clock(dut.clk, 20, unit="ns").start()
         await RisingEdge(dut.clk)
-        await bench.check("reset held across an edge")
+        bench.model.clock(bench.last_en, bench.last_d, in_reset=True)
+        await bench.check("first edge in reset")
+        for index in range(3):
+            await bench.cycle(bench.rng.choice((0, all_en)), [bench.rng.getrandbits(WIDTH)] * NUM_REP,
+                              f"edge {index} in reset", in_reset=True)
     await FallingEdge(dut.clk)
     bench.drive(0, [0] * NUM_REP)
     dut.rst_n.value = 1
@@ -161,10 +192,11 @@ async def reset_load_hold(dut):
     """Reset value, load with en, hold with en low, asynchronous reset in mid-cycle."""
     bench = await start(dut, 11)
     all_en = (1 << NUM_REP) - 1
-    # Hold with en low: the reset value stays.
+    # Hold with en low: the reset value (without reset, the value loaded in reset) stays.
+    held = RESET_VALUE if ASYNC_RESET else bench.model.voted()
     for index in range(4):
         await bench.cycle(0, [bench.rng.getrandbits(WIDTH)] * NUM_REP, f"hold reset value {index}")
-        assert unpack(int(dut.q_rep.value)) == [RESET_VALUE] * NUM_REP, "reset value not held"
+        assert unpack(int(dut.q_rep.value)) == [held] * NUM_REP, "reset value not held"
     # Load with en, then hold.
     for index in range(20):
         value = bench.rng.getrandbits(WIDTH)
@@ -176,7 +208,7 @@ async def reset_load_hold(dut):
     # Per-replica enables and data: the model follows each replica.
     for index in range(200):
         await bench.random_cycle(f"random {index}", same_data=bench.rng.random() < 0.7)
-    # Asynchronous reset in the middle of a cycle clears at once.
+    # Asynchronous reset in the middle of a cycle clears at once (without reset: holds).
     await bench.cycle(all_en, [RESET_VALUE ^ MASK] * NUM_REP, "load before reset")
     await FallingEdge(dut.clk)
     await Timer(3, unit="ns")
@@ -185,6 +217,7 @@ async def reset_load_hold(dut):
     await Timer(1, unit="ns")
     await bench.check("asynchronous reset")
     await RisingEdge(dut.clk)
+    bench.model.clock(bench.last_en, bench.last_d, in_reset=True)
     await bench.check("reset held")
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -217,3 +250,63 @@ async def single_replica_upsets(dut):
             await bench.upset(replica, bit, 0, [0] * NUM_REP, f"sweep r{replica} b{bit}")
     assert bench.upsets >= NUM_REP * WIDTH
     dut._log.info("upsets: %d injected, %d cycles checked", bench.upsets, bench.cycles)
+
+
+@cocotb.test()
+async def reset_assertion_mid_cycle(dut):
+    """rst_n falls at several points between two edges, with every replica holding a value
+    other than RESET_VALUE and one replica upset in some trials: with a reset, every replica
+    clears at once and stays cleared across the edges in reset whatever en_rep and d_rep say;
+    without one (ASYNC_RESET 0), the replicas and their voters keep their value until the next
+    edge, which loads or refreshes them as in any cycle, and an upset replica is outvoted and
+    healed in reset as out of it."""
+    bench = await start(dut, 37)
+    all_en = (1 << NUM_REP) - 1
+    period_ps = 20_000
+    trials = 0
+    # Fall times after the edge that starts the cycle; the last check before the next edge is
+    # 2 ns before it, and each check ends 1 ns after its own time.
+    for delay_ps in (1_500, 5_000, 9_999, 10_001, 15_000, 16_900):
+        for upset in (False, True):
+            value = bench.rng.getrandbits(WIDTH)
+            if value == RESET_VALUE:
+                value ^= 1
+            await bench.cycle(all_en, [value] * NUM_REP, f"load before a reset at {delay_ps} ps")
+            edge_ps = get_sim_time("ps") - 1_000
+            replica, bit = bench.rng.randrange(NUM_REP), bench.rng.randrange(WIDTH)
+            if upset:
+                word = int(dut.replica_q.value)
+                dut.replica_q.value = word ^ (1 << (replica * WIDTH + bit))
+                bench.model.reps[replica] ^= 1 << bit
+            # Inputs for the edge in reset: a new value with a random enable.
+            next_value = bench.rng.getrandbits(WIDTH)
+            en_bits = bench.rng.choice((0, all_en, bench.rng.getrandbits(NUM_REP)))
+            bench.drive(en_bits, [next_value] * NUM_REP)
+            await Timer(edge_ps + delay_ps - get_sim_time("ps"), unit="ps")
+            before = unpack(int(dut.replica_q.value))
+            dut.rst_n.value = 0
+            bench.model.reset()
+            await Timer(1, unit="ps")
+            where = f"rst_n falling {delay_ps} ps after the edge{' with an upset' if upset else ''}"
+            await bench.check(f"{where}, at once")
+            if not ASYNC_RESET:
+                assert unpack(int(dut.replica_q.value)) == before, \
+                    f"{where}: replicas changed at the assertion"
+            # Just before the next edge: nothing has moved since the assertion.
+            await Timer(edge_ps + period_ps - 2_000 - get_sim_time("ps"), unit="ps")
+            await bench.check(f"{where}, just before the next edge")
+            await RisingEdge(dut.clk)
+            assert get_sim_time("ps") == edge_ps + period_ps, "missed the edge after the reset"
+            bench.model.clock(en_bits, [next_value] * NUM_REP, in_reset=True)
+            await bench.check(f"{where}, after the edge in reset")
+            if TMR_CTRL and not ASYNC_RESET and en_bits in (0, all_en):
+                replicas = unpack(int(dut.replica_q.value))
+                assert len(set(replicas)) == 1, f"{where}: replicas not healed in reset {replicas}"
+            # A second edge in reset, then release.
+            await bench.cycle(all_en, [value] * NUM_REP, f"{where}, second edge in reset",
+                              in_reset=True)
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 1
+            await bench.cycle(0, [0] * NUM_REP, f"{where}, after the release")
+            trials += 1
+    dut._log.info("reset assertion mid-cycle: %d trials (ASYNC_RESET %d)", trials, ASYNC_RESET)

@@ -3,17 +3,21 @@
 import sim
 
 
-def run_tmr_reg(width, tmr_ctrl, reset_value, tag):
+def run_tmr_reg(width, tmr_ctrl, reset_value, tag, async_reset=1):
+    parameters = {"WIDTH": width, "TMR_CTRL": tmr_ctrl, "RESET_VALUE": reset_value}
+    if not async_reset:
+        parameters["ASYNC_RESET"] = 0
     sim.run(
         "ns_tmr_reg",
         "unit.tb_tmr_reg",
-        parameters={"WIDTH": width, "TMR_CTRL": tmr_ctrl, "RESET_VALUE": reset_value},
+        parameters=parameters,
         tag=tag,
-        seed=width * 10 + tmr_ctrl + 1,
+        seed=width * 10 + tmr_ctrl + 1 + (0 if async_reset else 50),
         extra_env={
             "NS_WIDTH": str(width),
             "NS_TMR_CTRL": str(tmr_ctrl),
             "NS_RESET_VALUE": str(reset_value),
+            "NS_ASYNC_RESET": str(async_reset),
         },
     )
 
@@ -32,6 +36,20 @@ def test_tmr_reg_w1_tmr0():
 
 def test_tmr_reg_w12_tmr0():
     run_tmr_reg(12, 0, 0x3C6, "tmr_w12_t0")
+
+
+# ASYNC_RESET 0, as the memory address register has it: no reset, replicas hold at the
+# assertion of rst_n and load and vote at every edge.
+def test_tmr_reg_w12_tmr1_no_reset():
+    run_tmr_reg(12, 1, 0xA5C, "tmr_w12_t1_nr", async_reset=0)
+
+
+def test_tmr_reg_w1_tmr1_no_reset():
+    run_tmr_reg(1, 1, 1, "tmr_w1_t1_nr", async_reset=0)
+
+
+def test_tmr_reg_w12_tmr0_no_reset():
+    run_tmr_reg(12, 0, 0x3C6, "tmr_w12_t0_nr", async_reset=0)
 
 
 COMMON_SCHED_TESTS = ["schedule_and_sweep", "reset_mid_frame"]
