@@ -22,9 +22,10 @@ from model.top_model import OUTPUTS, READ_LAT, TopModel
 CLOCK_PERIOD_NS = 20
 DEFAULT_PARAMS = {"DATA_W": 32, "DEPTH": 4096, "ADDR_W": 12, "FRAME_LEN": 4, "TMR_CTRL": 1,
                   "INIT_DATA": 0, "COUNT_W": 16}
-# Compared only while the qualifying output is expected high.
+# Compared only while the qualifying output is expected high. mem_addr is compared in every
+# cycle: the specification makes it zero whenever mem_en is low, but in the cycle in which rst_n
+# falls, where it holds (and the model says so).
 QUALIFIED = {
-    "mem_addr": "mem_en",
     "mem_wdata": "mem_we",
     "rd_data": "rd_valid",
     "rd_corrected": "rd_valid",
@@ -94,6 +95,7 @@ class Client:
         self.gap_max = 6
         self.addr_fn = None
         self.idle = 0
+        self.idle_values = {}           # fields driven while idle instead of random values
         self.grants = []                # (bench cycle, spec cycle, request)
 
     def push(self, at=None, drop_after=None, **fields):
@@ -134,8 +136,10 @@ class Client:
                     self.current["drop_after"] = None
                     self.held = 0
         if self.current is None:
-            # Idle: fields wander, the design must ignore them.
-            return 0, {name: self.rng.getrandbits(width) for name, width in self.fields.items()}
+            # Idle: fields wander (or take idle_values), the design must ignore them.
+            fields = {name: self.rng.getrandbits(width) for name, width in self.fields.items()}
+            fields.update(self.idle_values)
+            return 0, fields
         return 1, self.current
 
     def observe(self, gnt, bench_cycle, spec_cycle):
@@ -182,6 +186,7 @@ class Bench(CycleRunner):
         self.bench_cycle = 0
         self.compare_on = False
         self.hooks = {}
+        self.mid_cycle = {}
         self.upsets = {}
         self.flop_upsets = {}
         self.gnt_fifo = deque()
@@ -213,6 +218,12 @@ class Bench(CycleRunner):
     def at(self, bench_cycle, action):
         """Call action(bench) at the start of bench_cycle, before that cycle's inputs are driven."""
         self.hooks.setdefault(bench_cycle, []).append(action)
+
+    def during(self, bench_cycle, action):
+        """Await action(bench), a coroutine function, in bench_cycle after its inputs are driven
+        and before its falling edge; it may set bench.rst_n low (a reset asserted in mid-cycle),
+        and the model then takes the cycle as one in which reset is asserted."""
+        self.mid_cycle.setdefault(bench_cycle, []).append(action)
 
     def upset_at(self, bench_cycle, path, replica, bit):
         """Flip one bit of one replica of a triplicated register for the whole of bench_cycle."""
@@ -272,6 +283,11 @@ class Bench(CycleRunner):
         for path, bit, register, register_bit in flop_upsets:
             flipped.append(flip_bit(self.handle(path), bit))
             self.model.upset(register, register_bit)
+        for action in self.mid_cycle.pop(self.bench_cycle, []):
+            await action(self)
+        if not self.rst_n and rst_n:
+            # Reset asserted in mid-cycle: rst_n low from here on, the cycle is a reset cycle.
+            rst_n = inputs["rst_n"] = 0
 
         await FallingEdge(dut.clk)
         check_landed(forced, "replica upset")

@@ -340,8 +340,9 @@ async def test_reset_pending_writeback_with_upset(dut):
 
 TMR_REGISTERS = (
     "u_sched.u_frame_tmr", "u_sched.u_sweep_tmr", "u_mem_port.u_cmd_tmr",
-    "u_mem_port.u_token_tmr", "u_ecc_pipe.u_token_d_tmr", "u_ecc_pipe.u_token_c_tmr",
-    "u_ecc_pipe.u_token_s_tmr", "u_wr_port.u_snoop_tmr", "u_scrub_ctrl.u_queue_tmr",
+    "u_mem_port.u_addr_tmr", "u_mem_port.u_token_tmr", "u_ecc_pipe.u_token_d_tmr",
+    "u_ecc_pipe.u_token_c_tmr", "u_ecc_pipe.u_token_s_tmr", "u_wr_port.u_snoop_tmr",
+    "u_scrub_ctrl.u_queue_tmr",
 )
 
 

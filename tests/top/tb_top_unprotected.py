@@ -228,9 +228,11 @@ async def test_unprotected_upsets(dut):
         bits = rng.sample(range(code_w), rng.choice((1, 2)))
         bench.at(start + offset, lambda hooked, bits=bits: flip_ahead(hooked, bits))
     if bench.tmr:
+        # Protected upsets beside them, in the memory command and address registers.
         for offset in range(17, cycles, 41):
-            bench.upset_at(start + offset, "u_mem_port.u_cmd_tmr.replica_q", rng.randrange(3),
-                           rng.randrange(bench.addr_w))
+            path = rng.choice(("u_mem_port.u_cmd_tmr", "u_mem_port.u_addr_tmr")) + ".replica_q"
+            bench.upset_at(start + offset, path, rng.randrange(3),
+                           rng.randrange(len(bench.handle(path)) // 3))
     for offset in sorted(rng.sample(range(interval, cycles), cycles // 400)):
         bench.at(start + offset, lambda hooked: setattr(hooked, "count_clr", 1))
         bench.at(start + offset + 1, lambda hooked: setattr(hooked, "count_clr", 0))
