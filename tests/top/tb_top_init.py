@@ -444,3 +444,52 @@ async def test_init_tmr_upsets(dut):
     dut._log.info("initialization with %d single-replica upsets: tmr_err %d cycles, "
                   "upset_count %d", len(upsets), len(bench.tmr_errs), bench.last["upset_count"])
     bench.finish("initialization with replica upsets")
+
+
+@cocotb.test()
+async def test_init_last_read_not_written_back(dut):
+    """The last client read of an initialization: word DEPTH-1 holds the codeword of some data
+    X with one bit flipped; init_req in cycle 3 (phase 3, init_busy low), so T = 3, W the next
+    write-back slot and B = W + (DEPTH-1) * FRAME_LEN (W = 7, B = 16387 at the defaults). A read
+    of DEPTH-1 raised in the last read slot before B, with init_busy high, is granted there and
+    returns X with rd_corrected READ_LAT later; its result leaves stage S in B+2, after init_busy
+    has fallen, but a client read granted while init_busy is high carries wb_ok low: nothing is
+    written back, word DEPTH-1 keeps INIT_CODEWORD, and no write is on the pins after the last
+    initialization write."""
+    bench = InitBench(dut, seed=351, sram_init="codewords")
+    await bench.start()
+    frame_len, depth, data_w = bench.frame_len, bench.depth, bench.data_w
+    last_addr = depth - 1
+    data = bench.rng.getrandbits(data_w)
+    bit = bench.rng.randrange(bench.code_w)
+    bench.sram.words[last_addr] = hsiao.encode(data, data_w) ^ (1 << bit)
+    start = 3
+    assert bench.phase_of(start) == PHASE_WRITEBACK
+    first, last = init_timing(bench, start)
+    if (frame_len, depth) == (4, 4096):
+        assert (first, last) == (7, 16387), (first, last)
+    grant = max(cyc for cyc in range(last - frame_len, last) if bench.phase_of(cyc) == 1)
+    bench.pulse_init_req(start)
+    bench.rd.push(addr=last_addr, at=grant)
+    await bench.run_to(last + 6 * frame_len + READ_LAT)
+    check_init_run(bench, start, "initialization with a read in its last read slot")
+    grants = [(spec, request["addr"]) for _, spec, request in bench.rd.grants]
+    assert grants == [(grant, last_addr)], f"read grants {grants}, expected {(grant, last_addr)}"
+    assert grant in bench.busy_cycles, f"init_busy low in the read's grant cycle {grant}"
+    assert grant + 4 not in bench.busy_cycles, "the result should leave S after init_busy fell"
+    responses = [response for response in bench.responses if response[0] > start]
+    assert responses == [(grant + READ_LAT, data, 1, 0, 0)], \
+        f"responses {responses}, expected X = {data:#x} corrected in cycle {grant + READ_LAT}"
+    assert (grant + READ_LAT, "corr", last_addr, 0) in bench.reports, bench.reports[-3:]
+    to_last = [write for write in bench.writes if write[1] == last_addr]
+    assert to_last == [(last + 1, last_addr, bench.init_codeword)], \
+        f"writes of DEPTH-1 on the pins {to_last}; only the initialization write in B+1 expected"
+    late = [write for write in bench.writes if write[0] > last + 1]
+    assert not late, f"writes on the pins after the last initialization write: {late}"
+    queued = [event for event in bench.events("enqueue") if event[1] > start]
+    assert not queued, f"the model queued a write-back: {queued}"
+    assert bench.sram.words[last_addr] == bench.init_codeword, \
+        f"word DEPTH-1 holds {bench.sram.words[last_addr]:#x}, not INIT_CODEWORD"
+    dut._log.info("T %d, W %d, B %d: read of DEPTH-1 granted in %d, corrected X %#x in %d, "
+                  "no write-back", start, first, last, grant, data, grant + READ_LAT)
+    bench.finish("last read of an initialization")

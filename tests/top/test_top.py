@@ -60,3 +60,18 @@ def test_top_dropped_request_ignored():
                                   ("top_drop_free_small", SMALL, 6)):
         sim.run("nibble_scrub", DROP_MODULE, parameters=parameters, tag=tag, seed=seed,
                 checkers=False, extra_env=env(parameters), testcase=list(DROP_CASES))
+
+
+PINS_MODULE = "top.tb_top_pins"
+PINS_TESTS = ["test_reset_mid_cycle_holds_address", "test_idle_slot_address_zero"]
+
+
+def test_top_pins_default():
+    """mem_addr at a reset asserted in mid-cycle and after slots that issue nothing."""
+    sim.run("nibble_scrub", PINS_MODULE, parameters=DEFAULTS, tag="top_pins_default", seed=12,
+            extra_env=env(DEFAULTS), testcase=PINS_TESTS)
+
+
+def test_top_pins_small():
+    sim.run("nibble_scrub", PINS_MODULE, parameters=SMALL, tag="top_pins_small", seed=13,
+            extra_env=env(SMALL), testcase=PINS_TESTS)

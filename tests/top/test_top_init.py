@@ -36,6 +36,16 @@ def test_init_small_init_data():
         INIT_TESTS + INIT_EDGE_TESTS)
 
 
+def test_init_last_read_default():
+    """The read granted in the last read slot before B: no write-back over INIT_CODEWORD."""
+    run(INIT_MODULE, DEFAULTS, "init_last_read_default", 40,
+        ["test_init_last_read_not_written_back"])
+
+
+def test_init_last_read_small():
+    run(INIT_MODULE, SMALL, "init_last_read_small", 41, ["test_init_last_read_not_written_back"])
+
+
 def test_init_default_init_data():
     run(INIT_MODULE, dict(DEFAULTS, INIT_DATA=0x5A3C96E1), "init_default_data", 33,
         ["test_init_power_up"])
