@@ -1,15 +1,17 @@
 """Gate-level tests of nibble_scrub's routed netlist in Icarus with the sky130hd cell models.
 
-From unknown values through reset: every control output must be known. Then one top-level test
-against the reference model: writes, reads, a single and a double error, a scrub write-back."""
+From unknown values through reset: every control output must be known once reset has cleared it,
+mem_addr (a register without reset) from the first clock edge on, where it is 0. Then one
+top-level test against the reference model: writes, reads, a single and a double error, a scrub
+write-back."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from bench_util import Resolved, unknown_outputs
 from model import hsiao
-from model.top_model import OUTPUTS, READ_LAT
-from top.tb_top_bench import Bench, start_clock
+from model.top_model import OUTPUTS, READ_LAT, TopModel
+from top.tb_top_bench import Bench, params, start_clock
 
 # Registers the specification leaves without reset: read data and write data hold whatever they
 # last loaded, so they may be unknown until the first read or write.
@@ -23,11 +25,23 @@ def unknown_controls(dut):
     return unknown_outputs(dut, CONTROL_OUTPUTS)
 
 
+def reset_model():
+    prm = params()
+    return TopModel(prm["DATA_W"], prm["DEPTH"], prm["ADDR_W"], prm["FRAME_LEN"], prm["TMR_CTRL"],
+                    init_data=prm["INIT_DATA"], count_w=prm["COUNT_W"])
+
+
 @cocotb.test()
 async def gate_reset_from_x(dut):
     """Every flop starts unknown; rst_n low with every other input known, then released with the
-    clients idle: every control output is known in reset and in every cycle after it."""
+    clients idle. Before the first clock edge every control output that reset clears is known
+    (mem_addr, whose register has no reset, may not be); from the first edge in reset on every
+    control output is known and mem_addr is 0, and so in every cycle after the release."""
     assert unknown_controls(dut), "outputs were already known before reset: nothing started from X"
+    model = reset_model()
+    # The model's outputs before the first edge: None for what the specification leaves unknown.
+    unreset = {name for name, value in model.power_up_outputs().items() if value is None}
+    assert "mem_addr" in unreset, "the model should leave mem_addr unknown before the first edge"
     for name in ("wr_req", "rd_req", "wr_addr", "wr_data", "wr_inject", "rd_addr", "mem_rdata"):
         getattr(dut, name).value = 0
     for name in ("init_req", "count_clr"):
@@ -36,11 +50,29 @@ async def gate_reset_from_x(dut):
     dut.scrub_en.value = 1
     dut.rst_n.value = 0
     await Timer(5, "ns")
+    # The asynchronous reset alone, before any clock edge.
+    unknown = unknown_outputs(dut, [name for name in CONTROL_OUTPUTS if name not in unreset])
+    assert not unknown, f"before the first clock edge, in reset: control outputs unknown: {unknown}"
+    rises = []
+
+    async def count_rises():
+        while True:
+            await RisingEdge(dut.clk)
+            rises.append(1)
+
+    watcher = cocotb.start_soon(count_rises())
     await start_clock(dut)
     for cycle in range(RESET_CYCLES):
         await FallingEdge(dut.clk)
         unknown = unknown_controls(dut)
         assert not unknown, f"reset cycle {cycle}: control outputs unknown: {unknown}"
+        # From the first edge in reset the address register holds 0: nothing issues in reset.
+        expected = model.cycle(rst_n=0)
+        assert int(dut.mem_addr.value) == expected["mem_addr"] == 0, \
+            f"reset cycle {cycle} ({len(rises)} rising edges so far): mem_addr " \
+            f"{int(dut.mem_addr.value):#x}, expected 0"
+    assert rises, "no rising clock edge in reset"
+    watcher.cancel()
     dut.rst_n.value = 1
     for cycle in range(RUN_CYCLES):
         await FallingEdge(dut.clk)
