@@ -1046,8 +1046,9 @@ ns_memp_chk      at most one source asks per cycle, and only in its slot (the
                  initialization command only in the write-back slot, as a
                  write); the pins and the stage-M token carry what was asked
                  one cycle before; ``mem_addr`` zero and the stage-M token
-                 all zero in a cycle after nothing was asked; a client read
-                 token issued while ``init_busy`` is high has ``wb_ok`` low
+                 all zero in a cycle after nothing was asked; ``mem_addr``
+                 unchanged from the assertion of ``rst_n`` to the next edge,
+                 and zero in the cycle after every edge in reset
 ns_scrub_chk     a write-back issues only in a write-back slot, from a live
                  entry, with a zero-syndrome codeword, never after a client
                  write to its address since its read; no silent overflow; one
@@ -1075,8 +1076,10 @@ ns_top_chk       request held with stable address and data until its grant
                  writes only in the cycle after a write-back slot, each of
                  ``INIT_DATA`` with a zero syndrome to the next address from
                  0; ``init_done`` exactly two cycles after ``init_busy``'s
-                 last high cycle; no write snoop meets a valid read token in
-                 stage M or D (the slot order the snoop compare relies on)
+                 last high cycle; a client read token issued while
+                 ``init_busy`` is high has ``wb_ok`` low; no write snoop meets
+                 a valid read token in stage M or D (the slot order the snoop
+                 compare relies on)
 ===============  ==============================================================
 
 Verification
@@ -1087,7 +1090,9 @@ from the RTL. It builds H from the construction rule, confirms minimum
 distance four over GF(2) with ``galois``, and predicts every grant, memory
 command, read response, report pulse and register, counter and
 initialization output cycle by cycle from the stimulus and the SRAM
-contents. A behavioural SRAM model with random initial contents
+contents; ``mem_addr`` is compared in every cycle, zero with ``mem_en``
+low but where ``rst_n`` falls. Tests of a reset asserted between two edges
+also probe the pins inside the cycle. A behavioural SRAM model with random initial contents
 flips chosen stored bits on command. A scoreboard compares every cycle and
 records the grant-to-data latency of every read; a test fails unless the
 minimum and maximum both equal ``READ_LAT``. Tests start from random flop
@@ -1152,7 +1157,8 @@ write-back cancelled           hazard tests, snoop in stages    ``c_wb_cancelled
 write-back queue full          queue overflow, fill and drain   ``c_queue_full``, ``c_wb_drop`` (scrub)
 upset in a protected register  replica upsets in every unit,    ``c_upset_frame``, ``c_upset_sweep_ptr``,
                                TMR upsets under traffic,        ``c_upset_init_flag`` (sched);
-                               upsets during an initialization  ``c_upset_mem_cmd``, ``c_upset_token_m`` (memp);
+                               upsets during an initialization  ``c_upset_mem_cmd``, ``c_upset_mem_addr``,
+                                                                ``c_upset_token_m`` (memp);
                                                                 ``c_upset_token_d``, ``c_upset_token_c``,
                                                                 ``c_upset_token_s`` (pipe); ``c_upset_snoop``
                                                                 (top); ``c_upset_queue`` (scrub)
@@ -1162,6 +1168,14 @@ reset in each phase            reset mid-frame and              ``c_reset_in_wri
                                                                 ``c_reset_in_writeback_phase``,
                                                                 ``c_reset_in_idle_phase`` (sched);
                                                                 ``c_reset_wb_pending`` (scrub)
+reset cutting a write short    reset asserted in mid-cycle      ``c_reset_cuts_client_write``,
+                               with a client write, a scrub     ``c_reset_cuts_writeback``,
+                               write-back and an                ``c_reset_cuts_init_write`` (memp)
+                               initialization write on the
+                               pins
+slot issuing nothing, its      idle slots with nonzero          ``c_idle_write_addr``, ``c_idle_read_addr``,
+source's address nonzero       addresses, every top-level test  ``c_idle_scrub_addr``,
+                               with random idle fields          ``c_read_token_no_access`` (memp)
 background sweep               full sweep, scrub pause          ``c_sweep_wrap`` (sched); ``c_sweep_done``,
                                                                 ``c_scrub_paused`` (scrub)
 initialization started, done   power-up initialization, and     ``c_init_start``, ``c_init_done`` (top)
@@ -1172,6 +1186,9 @@ initialization aborted         reset in mid-initialization      ``c_init_abort``
                                ``init_busy`` falls
 clients while initializing     clients during an                ``c_init_client_write``, ``c_init_client_read``
                                initialization                   (top)
+read granted in the last read  the last read of an              ``c_init_last_read_corrected`` (top)
+slot before B, corrected       initialization (both
+                               configurations)
 counters saturate              counter saturation (short        ``c_corr_count_saturated``,
                                ``COUNT_W`` builds)              ``c_uncorr_count_saturated``,
                                                                 ``c_upset_count_saturated`` (rep)
@@ -1192,7 +1209,11 @@ as it stood at the last rising edge: the hold assertion fails at the next
 rising edge and stops the simulation, and Verilator may run that
 assertion's action before it counts a cover property of the same edge.
 The initialization is aborted when ``rst_n`` is sampled low at the edge
-after a cycle with ``init_busy`` high. A counter saturates when its pulse
+after a cycle with ``init_busy`` high. A write is cut short by reset when
+``rst_n`` is sampled high at the edge that loads it and low at the next,
+which still samples its nonzero address on ``mem_addr``; clock-edge sampling
+cannot tell a fall just after the first edge from one in mid-cycle, which
+the test's own probes check between the edges. A counter saturates when its pulse
 comes while it is at all ones; a clear comes with an event when the pulse
 is high in the cycle after ``count_clr``, and without one when no pulse is
 high then and some count was nonzero.

@@ -1,7 +1,9 @@
 // Bound checker for the memory port: at most one source asks for a memory
 // access in any cycle, each source only in its own slot (the initialization
 // writes in the write-back slot), and the pins and the stage-M token carry
-// exactly what was asked one cycle earlier.
+// exactly what was asked one cycle earlier, the address and token zero when
+// nothing was. The address register has no reset: it holds when rst_n falls
+// and is zero from the first edge in reset.
 module ns_memp_chk
   import ns_pkg::*;
 #(
@@ -23,8 +25,10 @@ module ns_memp_chk
     input logic                                [            ADDR_W-1:0] mem_addr,
     input logic                                [code_width(DATA_W)-1:0] mem_wdata,
     input ns_types#(DATA_W, ADDR_W)::token_t                            memp_pipe_token_m,
-    // Replica disagreement of the command and token registers, for the cover points.
+    // Replica disagreement of the command, address and token registers, for the
+    // cover points.
     input logic                                                         cmd_mismatch,
+    input logic                                                         addr_mismatch,
     input logic                                                         token_mismatch
 );
 
@@ -41,6 +45,7 @@ module ns_memp_chk
   mem_cmd_t asked_m;
   token_t token_asked_g;
   token_t token_asked_m;
+  logic [ADDR_W-1:0] asked_addr_m;
 
   always_comb begin
     wr_ask_g    = wrp_memp_cmd_g.en;
@@ -86,6 +91,12 @@ module ns_memp_chk
       asked_m       <= asked_g;
       token_asked_m <= token_asked_g;
     end
+  end
+
+  // The address asked for, a cycle later and without reset: what the address
+  // register holds when rst_n falls.
+  always_ff @(posedge clk) begin
+    asked_addr_m <= asked_g.addr;
   end
 
   // Every property ignores time 0: with random initial values the simulator
@@ -160,12 +171,39 @@ module ns_memp_chk
       !(memp_pipe_token_m.valid || token_asked_m.valid) || (memp_pipe_token_m == token_asked_m))
   else $error("ns_memp_chk: stage-M token differs from the token issued in the cycle before");
 
+  // Nothing asked: the address and the stage-M token are all zero, whatever a
+  // source without a request drives (a client's address lines, the sweep
+  // pointer with scrub_en low, an address at or above DEPTH).
+  a_addr_zero_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !asked_m.en |-> mem_addr == '0)
+  else $error("ns_memp_chk: mem_addr nonzero in a cycle after nothing was asked");
+
+  a_token_zero_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !token_asked_m.valid |-> memp_pipe_token_m == '0)
+  else $error("ns_memp_chk: stage-M token not all zero in a cycle after no read was issued");
+
+  // Reset: when rst_n falls the address keeps what the edge before loaded
+  // until the next edge (sampled there, it is still that value); every edge
+  // in reset loads zero, since nothing is asked then. The sequence form reads
+  // rst_n high at a real edge, so neither value is a start-up one.
+  a_addr_held_at_reset :
+  assert property (@(posedge clk) disable iff ($time == 0) rst_n ##1 !rst_n |-> mem_addr == asked_addr_m)
+  else $error("ns_memp_chk: mem_addr did not hold from the assertion of rst_n to the next edge");
+
+  a_addr_zero_in_reset :
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |=> mem_addr == '0)
+  else $error("ns_memp_chk: mem_addr nonzero after an edge in reset");
+
   a_we_with_en :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) mem_we |-> mem_en)
   else $error("ns_memp_chk: mem_we high without mem_en");
 
-  // Cover points: every slot kind used for a memory access, and an upset in
-  // each protected register of the memory port.
+  // Cover points: every slot kind used for a memory access, each kind of slot
+  // that issues nothing while its source drives a nonzero address, a read at
+  // or above DEPTH (a token without an access), reset asserted with each kind
+  // of write on the pins and its address held to the next edge, and an upset
+  // in each protected register of the memory port.
   c_write_slot_used :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) wr_ask_g);
 
@@ -177,6 +215,37 @@ module ns_memp_chk
 
   c_writeback_slot_used :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) wb_ask_g);
+
+  c_idle_write_addr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      sched_all_slot_g.write && !wr_ask_g && (wrp_memp_cmd_g.addr != '0));
+
+  c_idle_read_addr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      sched_all_slot_g.read && !rdp_memp_token_g.valid && (rdp_memp_cmd_g.addr != '0));
+
+  c_idle_scrub_addr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      sched_all_slot_g.scrub && !scrub_ask_g && (scrub_memp_rdcmd_g.addr != '0));
+
+  c_read_token_no_access :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      rdp_memp_token_g.valid && rdp_memp_token_g.addr_err);
+
+  c_reset_cuts_client_write :
+  cover property (@(posedge clk) disable iff ($time == 0)
+      rst_n && wr_ask_g ##1 !rst_n && (mem_addr != '0));
+
+  c_reset_cuts_writeback :
+  cover property (@(posedge clk) disable iff ($time == 0)
+      rst_n && wb_ask_g ##1 !rst_n && (mem_addr != '0));
+
+  c_reset_cuts_init_write :
+  cover property (@(posedge clk) disable iff ($time == 0)
+      rst_n && init_ask_g ##1 !rst_n && (mem_addr != '0));
+
+  c_upset_mem_addr :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) addr_mismatch);
 
   c_upset_mem_cmd :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) cmd_mismatch);

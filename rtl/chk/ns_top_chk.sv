@@ -1,7 +1,8 @@
 // Bound checker for the top level: client handshake protocol, the fixed slot
 // schedule of grants, fixed read latency, memory access rules, the response
-// flags and the initialization sweep. It keeps its own frame phase and
-// initialization address, independent of the design's.
+// flags and the initialization sweep, with the wb_ok of client reads granted
+// during it. It keeps its own frame phase and initialization address,
+// independent of the design's.
 module ns_top_chk
   import ns_pkg::*;
 #(
@@ -37,8 +38,9 @@ module ns_top_chk
     input logic                                           init_done,
     // Replica disagreement of the write snoop, for the cover points.
     input logic                                           wrp_rep_tmr_err_m,
-    // The write snoop and the stage-M read token, for the slot-order check.
-    /* verilator lint_off UNUSEDSIGNAL */  // only the valid bits are checked
+    // The write snoop and the stage-M read token, for the slot-order check and
+    // the wb_ok of client reads granted during an initialization.
+    /* verilator lint_off UNUSEDSIGNAL */  // the token's address is not checked
     input ns_types#(DATA_W, ADDR_W)::snoop_t              wrp_all_snoop_m,
     input ns_types#(DATA_W, ADDR_W)::token_t              memp_pipe_token_m
     /* verilator lint_on UNUSEDSIGNAL */
@@ -240,6 +242,16 @@ module ns_top_chk
       wrp_all_snoop_m.valid |-> !memp_pipe_token_m.valid && !read_in_d_q)
   else $error("ns_top_chk: a write snoop met a read token in stage M or D");
 
+  // A client read granted while init_busy is high never has its correction
+  // written back: its token leaves the memory port with wb_ok low. The read
+  // of the last read slot before B has its result leave stage S after
+  // init_busy has fallen, where nothing else would stop its write-back.
+  a_init_read_wb_ok_low :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      memp_pipe_token_m.valid && !memp_pipe_token_m.src_scrub && init_busy_d1_q
+      |-> !memp_pipe_token_m.wb_ok)
+  else $error("ns_top_chk: a client read granted while init_busy was high has wb_ok high");
+
   // Read response flags.
   a_rd_flags_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) $onehot0(
@@ -388,6 +400,12 @@ module ns_top_chk
 
   c_init_client_read :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) init_busy && rd_gnt);
+
+  // The read granted in the last read slot before B: its result leaves S
+  // after init_busy has fallen, and it was a correction.
+  c_init_last_read_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      init_busy && rd_gnt ##4 !init_busy ##1 rd_valid && rd_corrected);
 
   c_init_restart_at_end :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
