@@ -1121,16 +1121,18 @@ which runs in simulation.
 Cover points are ``cover property`` statements in the bound checkers; one
 that is bound in several builds counts as hit when any of them hits it.
 
-One ``make coverage-nibble_scrub`` run merged 52 simulations: 95.2 % of
-the line points (455 of 478), 99.0 % of the branch points (190 of 192) and
-all 61 cover points below. The missed points, none of them excluded:
+One ``make coverage-nibble_scrub`` run merged 63 simulations: 95.8 % of
+the line points (548 of 572), 98.1 % of the branch points (259 of 264) and
+all 69 cover points below. The missed points, none of them excluded:
 
-* ``ns_tmr_reg``'s voter-refresh arm (17 line points) in the instances
-  whose enable is tied high: the frame ring, the memory command and token,
-  the write snoop and the pipeline tokens, counted once per parameter set;
+* ``ns_tmr_reg``'s voter-refresh arm in the instances whose enable is tied
+  high: 17 line points in the frame ring, the memory command and token, the
+  write snoop and the pipeline tokens, and the 3 not-taken branch points of
+  the address register (``u_addr_tmr``, without reset), counted once per
+  parameter set;
 * ``ns_pkg``'s ``hsiao_encode`` (4 line and 2 branch points), a constant
   function that works out ``INIT_CODEWORD`` at elaboration;
-* the saturation hold of ``ns_err_report`` at ``COUNT_W`` 16 (2 line
+* the saturation hold of ``ns_err_report`` at ``COUNT_W`` 16 (3 line
   points), which takes 65535 events; the short ``COUNT_W`` builds reach it.
 
 =============================  ===============================  =================================================
