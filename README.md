@@ -44,7 +44,11 @@ fixed frame of slots:
   read tokens, write snoop and write-back queue are held in triple modular
   redundancy with voter refresh;
 - no correction, scrub, initialization or upset moves a client's timing:
-  `rd_data` arrives exactly `READ_LAT` = 5 cycles after `rd_gnt`, always.
+  `rd_data` arrives exactly `READ_LAT` = 5 cycles after `rd_gnt`, always;
+- reset never writes the memory: `mem_addr` and `mem_wdata` come from
+  registers without reset and hold when `rst_n` falls (only `mem_en` and
+  `mem_we` fall at once), and `mem_addr` is zero in every cycle with nothing
+  to issue.
 
 ## Layout
 
@@ -117,8 +121,8 @@ nibble_scrub, release 1.0:
 | TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 10 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
 | line and branch coverage of the RTL | 90 % each | lines 95.74 % (539 of 563 points), branches 99.21 % (250 of 252); every missed line point is in `ns_pkg::hsiao_encode`, which runs only at elaboration (for the initialization codeword) | `make coverage` |
 | cover points of the test plan | all hit | 60 of 60 hit (the stage-D cancellation point went with the compare) | `make coverage` |
-| key control properties | proved | 6 properties, 26 SymbiYosys tasks, all PASS (unbounded, k-induction) | `make formal` |
-| mutants | 30, each killed or at most two waived | 30 of 30 killed, none waived; 19 in control logic, lines drawn with `shuf` from 370 candidate lines | `make mutants` |
+| key control properties | proved | 8 properties, 34 SymbiYosys tasks, all PASS (unbounded, k-induction) | `make formal` |
+| mutants | 30, each killed or at most two waived | 30 of 30 killed on this revision's RTL, none waived; 19 in control logic, lines drawn with `shuf` from 370 candidate lines; five rows (m04, m07, m14, m15, m23) follow their statements to new lines, m15's text rewritten for its changed statement | `make mutants-nibble_scrub` |
 
 Coverage exclusions, each a `// verilator coverage_off` region with its
 reason on its line, both in `rtl/ns_pkg.sv`: the constant functions that
@@ -259,9 +263,19 @@ nibble_scrub:
   `ns_rep_chk` and `ns_top_chk` assert the report and counter rules that
   these upsets break; each upset is judged against the model instead.
 - Five of the thirty mutants (m05, m07, m10, m15, m29) are caught only by a
-  bound checker's assertion, not by a comparison with the model. Since the
-  stage-D snoop compare was removed, only the four table rows whose line
-  numbers moved were rerun by hand; the whole table runs in `make mutants`.
+  bound checker's assertion, not by a comparison with the model.
+- The rule that a client read granted during an initialization is never
+  written back is checked in the checkers on the token (`a_init_read_wb_ok_low`)
+  and proved from the pins at reduced sizes (property 8); the checkers see
+  clock edges only, so the address holding through a mid-cycle reset
+  assertion is checked by `tests/top/tb_top_pins.py`, which probes inside
+  the cycle, and by `a_addr_held_at_reset` at the next edge.
+- A write cut short by the assertion of `rst_n` is modelled as not written;
+  the specification allows the SRAM to keep the old codeword, store the new
+  one or a mix of both at that address, and a mix is not modelled.
+- `mem_addr` is unknown from power-up until the first clock edge (its
+  register has no reset); the gate-level bench checks it known and 0 from
+  the first edge in reset.
 - The mutant runner takes eqy proofs for a waiver, not mcy setups.
 - The correction pipeline's capture and syndrome registers load only for a
   valid in-range token; that saves power but cannot be seen at the pipeline's
