@@ -1077,9 +1077,11 @@ ns_top_chk       request held with stable address and data until its grant
                  ``INIT_DATA`` with a zero syndrome to the next address from
                  0; ``init_done`` exactly two cycles after ``init_busy``'s
                  last high cycle; a client read token issued while
-                 ``init_busy`` is high has ``wb_ok`` low; no write snoop meets
-                 a valid read token in stage M or D (the slot order the snoop
-                 compare relies on)
+                 ``init_busy`` is high has ``wb_ok`` low; a write-back on the
+                 pins only of a word with a queued correction from a read
+                 issued since ``init_busy`` was last high; no write snoop
+                 meets a valid read token in stage M or D (the slot order the
+                 snoop compare relies on)
 ===============  ==============================================================
 
 Verification
@@ -1296,7 +1298,7 @@ no.    harness assertions                            bound checker assertions
        ``a_mem_we_slot``                             ``a_mem_no_oor_access``, ``a_mem_we_slot``
 6      ``a_queue_uncorr_not_queued``,                ns_scrub_chk: ``a_uncorrectable_not_queued``,
        ``a_queue_syndrome_zero``                     ``a_queue_syndrome_zero``
-7      ``a_addr_zero_when_idle``                     ns_memp_chk: ``a_pins_addr_idle``
+7      ``a_addr_zero_when_idle``                     ns_memp_chk: ``a_addr_zero_idle``
 8      ``a_init_no_writeback_of_init_read``          ns_top_chk: ``a_init_read_no_writeback``
 =====  ============================================  ==============================================
 

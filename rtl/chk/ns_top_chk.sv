@@ -1,8 +1,8 @@
 // Bound checker for the top level: client handshake protocol, the fixed slot
 // schedule of grants, fixed read latency, memory access rules, the response
-// flags and the initialization sweep, with the wb_ok of client reads granted
-// during it. It keeps its own frame phase and initialization address,
-// independent of the design's.
+// flags and the initialization sweep: client reads granted during it carry
+// wb_ok low and are never written back. It keeps its own frame phase and
+// initialization address, independent of the design's.
 module ns_top_chk
   import ns_pkg::*;
 #(
@@ -36,6 +36,10 @@ module ns_top_chk
     input logic                                           init_req,
     input logic                                           init_busy,
     input logic                                           init_done,
+    // Correction reports, for the write-backs allowed after an initialization.
+    input logic                                           corr_pulse,
+    input logic                              [ADDR_W-1:0] corr_addr,
+    input logic                                           wb_drop,
     // Replica disagreement of the write snoop, for the cover points.
     input logic                                           wrp_rep_tmr_err_m,
     // The write snoop and the stage-M read token, for the slot-order check and
@@ -47,6 +51,8 @@ module ns_top_chk
 );
 
   localparam hsiao_matrix_t H_COLUMNS = hsiao_columns(DATA_W);
+  // Cycles from a read's memory access to its report pulse: D, C, S, report.
+  localparam int unsigned REPORT_LAT = 4;
 
   // H times a codeword, from the columns rather than the design's encoder.
   function automatic logic [CHECK_W-1:0] syndrome_of(input logic [CODE_W-1:0] codeword);
@@ -251,6 +257,79 @@ module ns_top_chk
       memp_pipe_token_m.valid && !memp_pipe_token_m.src_scrub && init_busy_d1_q
       |-> !memp_pipe_token_m.wb_ok)
   else $error("ns_top_chk: a client read granted while init_busy was high has wb_ok high");
+
+  // The same rule from the pins and reports alone, without the token's wb_ok,
+  // which a_init_read_wb_ok_low and the scrub checker's shadow queue trust: a
+  // write-back of an address on the pins needs a correction of it that
+  // entered the queue since init_busy was last high. A read is followed from
+  // its access on the pins to its report REPORT_LAT cycles later. It counts
+  // only if its command issued with init_busy low, and a client write of its
+  // address in its D, C or S cycle cancels it, as the snoop clears its wb_ok.
+  // Its report counts only without wb_drop and with init_busy low in its S
+  // cycle, since the queue takes nothing while init_busy is high. Tests that
+  // upset the report registers run without the checkers.
+  logic                              wr_slot_q;
+  logic                              read_counted;
+  logic                              client_write_pins;
+  logic                              writeback_pins;
+  logic                              corr_enqueued;
+  logic [REPORT_LAT-1:0]             read_hist_valid_q;
+  logic [REPORT_LAT-1:0][ADDR_W-1:0] read_hist_addr_q;
+  // One flag per word: a correction of it is in the queue or was written back
+  // since init_busy was last high, and no client write came after it.
+  logic [     DEPTH-1:0]             wb_allowed_q;
+
+  // The initialization's write-back slots carry its writes, not write-backs.
+  always_comb begin
+    read_counted = mem_en && !mem_we && !init_busy_d1_q;
+    client_write_pins = mem_en && mem_we && wr_slot_q;
+    writeback_pins = mem_en && mem_we && wb_slot_q && !init_write_due_q;
+    corr_enqueued     = corr_pulse && !wb_drop && !init_busy_d1_q
+        && read_hist_valid_q[REPORT_LAT-1] && (read_hist_addr_q[REPORT_LAT-1] == corr_addr);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_slot_q         <= 1'b0;
+      read_hist_valid_q <= '0;
+      read_hist_addr_q  <= '0;
+    end else begin
+      wr_slot_q <= (phase_q == PHASE_WRITE);
+      read_hist_valid_q[0] <= read_counted;
+      read_hist_addr_q[0] <= mem_addr;
+      for (int i = 1; i < int'(REPORT_LAT); i++) begin
+        read_hist_valid_q[i] <= read_hist_valid_q[i-1]
+            && !(client_write_pins && (mem_addr == read_hist_addr_q[i-1]));
+        read_hist_addr_q[i] <= read_hist_addr_q[i-1];
+      end
+    end
+  end
+
+  // Reset empties the queue; an initialization flushes it in its first cycle
+  // and keeps it empty; a client write kills its address's entries, also one
+  // enqueued in the same cycle, so the clear comes last.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_allowed_q <= '0;
+    end else if (init_busy) begin
+      wb_allowed_q <= '0;
+    end else begin
+      if (corr_enqueued) begin
+        wb_allowed_q[corr_addr] <= 1'b1;
+      end
+      if (client_write_pins) begin
+        wb_allowed_q[mem_addr] <= 1'b0;
+      end
+    end
+  end
+
+  a_init_read_no_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      writeback_pins |-> wb_allowed_q[mem_addr])
+  else
+    $error(
+        "ns_top_chk: a write-back of an address with no correction of it queued since init_busy was last high"
+    );
 
   // Read response flags.
   a_rd_flags_exclusive :
