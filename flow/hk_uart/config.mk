@@ -25,3 +25,8 @@ export FAST_LIB_FILES = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
+# Hold is repaired after clock-tree synthesis and after global routing, on
+# estimated parasitics; detailed routing and extraction then move the short
+# paths by some tens of picoseconds either way. Repairing to 0.1 ns keeps the
+# routed figure at or above zero at both corners.
+export HOLD_SLACK_MARGIN = 0.1

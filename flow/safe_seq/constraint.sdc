@@ -24,8 +24,42 @@ set_clock_uncertainty -setup $clk_uncertainty_setup [get_clocks clk]
 set_clock_uncertainty -hold $clk_uncertainty_hold [get_clocks clk]
 set_clock_transition $clk_transition [get_clocks clk]
 
+# Hold at the inputs: a value may change as early as its driver's minimum
+# clock-to-output after the edge. The neighbours (the readout software's
+# registers, the fault sources and cfg_bank) are not named here, so that time
+# is not known: 0 ns, every input (rst_n included, from the system's reset
+# synchronizer) taken as changing at the edge itself.
+set input_delay_min 0.0
+# Hold at the outputs: minus the receiver's hold requirement. The receivers
+# are the high-voltage interface, the readout and the status registers, taken
+# as sky130hd flops: the largest hold requirement of the library's rising-edge
+# flip-flops in the ss_100C_1v60 and ff_n40C_1v95 Liberty files is 0.901 ns
+# (sky130_fd_sc_hd__dfstp_2, D falling, at the tables' largest clock
+# transition, slow corner; at the fast corner the largest is 0.039 ns, the
+# same cell). One figure serves both corners, so the larger. Falling-edge
+# flops capture half a period away and set no requirement at this edge.
+set flop_hold 0.901
+# ctrl_rst_n may drive the readout controller's asynchronous reset directly
+# (the specification's Ports section), so its receiver's requirement is the
+# removal time of a sky130hd flop's reset pin: the largest of the library's
+# rising-edge flip-flops is 3.091 ns (sky130_fd_sc_hd__dfrtp_2, dfrtp_4 and
+# dfrbp_2, RESET_B rising, at the tables' largest transitions, slow corner;
+# 0.599 ns at the fast corner, dfrtp_4).
+set reset_removal 3.091
+
 set non_clock_inputs [all_inputs -no_clocks]
-set_input_delay [expr {$clk_period * $io_pct}] -clock clk $non_clock_inputs
-set_output_delay [expr {$clk_period * $io_pct}] -clock clk [all_outputs]
+# -max for setup: 30 % of the period before and after the block; -min for
+# hold, as above.
+set_input_delay -max [expr {$clk_period * $io_pct}] -clock clk $non_clock_inputs
+set_input_delay -min $input_delay_min -clock clk $non_clock_inputs
+set_output_delay -max [expr {$clk_period * $io_pct}] -clock clk [all_outputs]
+set data_outputs [list]
+foreach port [all_outputs] {
+  if {[get_full_name $port] ne "ctrl_rst_n"} {
+    lappend data_outputs $port
+  }
+}
+set_output_delay -min [expr {-$flop_hold}] -clock clk $data_outputs
+set_output_delay -min [expr {-$reset_removal}] -clock clk [get_ports ctrl_rst_n]
 set_driving_cell -lib_cell $input_driver -pin $input_driver_pin $non_clock_inputs
 set_load $output_load [all_outputs]

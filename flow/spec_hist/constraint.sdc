@@ -26,8 +26,44 @@ set_clock_uncertainty -setup $clk_uncertainty_setup [get_clocks clk]
 set_clock_uncertainty -hold $clk_uncertainty_hold [get_clocks clk]
 set_clock_transition $clk_transition [get_clocks clk]
 
+# Hold at the inputs: a value may change as early as its driver's minimum
+# clock-to-output after the edge. The neighbours (the event source, cfg_bank,
+# the period timer, the readout consumer) and the bin RAMs are not named here,
+# so that time is not known: 0 ns, every input (rst_n included, from the
+# system's reset synchronizer) taken as changing at the edge itself.
+set input_delay_min 0.0
+# Hold at the outputs: minus the receiver's hold requirement. The receivers
+# are the event source's, the readout consumer's and the status registers,
+# taken as sky130hd flops: the largest hold requirement of the library's
+# rising-edge flip-flops in the ss_100C_1v60 and ff_n40C_1v95 Liberty files is
+# 0.901 ns (sky130_fd_sc_hd__dfstp_2, D falling, at the tables' largest clock
+# transition, slow corner; at the fast corner the largest is 0.039 ns, the
+# same cell). One figure serves both corners, so the larger. Falling-edge
+# flops capture half a period away and set no requirement at this edge.
+set flop_hold 0.901
+# The bin RAMs' hold requirement on their enables, addresses and write data:
+# the SRAM macros of the sky130 kit give one at their typical point only
+# (1.8 V, 25 C; the files named FF and SS carry the same point and figure):
+# -0.052 ns for sram_1rw1r_32_256_8 on every input pin, -0.056 ns for the
+# 1 and 2 kbyte macros; the larger, -0.052 ns, so the minimum delay is
+# +0.052 ns.
+set macro_hold -0.052
+
 set non_clock_inputs [all_inputs -no_clocks]
-set_input_delay [expr {$clk_period * $io_pct}] -clock clk $non_clock_inputs
-set_output_delay [expr {$clk_period * $io_pct}] -clock clk [all_outputs]
+# Outputs to the bin RAMs' pins, and to the neighbours' flops.
+set mem_outputs [get_ports {mem0_* mem1_*}]
+set block_outputs [list]
+foreach port [all_outputs] {
+  if {![string match mem* [get_full_name $port]]} {
+    lappend block_outputs $port
+  }
+}
+# -max for setup: 30 % of the period before and after the block, the RAMs'
+# read data and pins included; -min for hold, as above.
+set_input_delay -max [expr {$clk_period * $io_pct}] -clock clk $non_clock_inputs
+set_input_delay -min $input_delay_min -clock clk $non_clock_inputs
+set_output_delay -max [expr {$clk_period * $io_pct}] -clock clk [all_outputs]
+set_output_delay -min [expr {-$flop_hold}] -clock clk $block_outputs
+set_output_delay -min [expr {-$macro_hold}] -clock clk $mem_outputs
 set_driving_cell -lib_cell $input_driver -pin $input_driver_pin $non_clock_inputs
 set_load $output_load [all_outputs]
