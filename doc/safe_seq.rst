@@ -763,6 +763,57 @@ Implementation
 ==============
 
 sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V)
-and fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of
-the period on every port except ``clk``, driving cells and loads on every
-port, as for the other blocks.
+and fast (ff, -40 C, 1.95 V) corners, ``sky130_fd_sc_hd__buf_4`` driving
+every input and 15 fF on every output, as for the other blocks
+(``flow/safe_seq/``). Every port but ``clk`` has a maximum delay for setup
+and a minimum delay for hold:
+
+====================  ===========  ==========  ====================================
+ports                 setup (max)  hold (min)  reason of the minimum
+====================  ===========  ==========  ====================================
+every input,          6 ns         0 ns        the drivers' minimum
+``rst_n`` included                             clock-to-output, not known
+                                               (neighbours not named)
+every output but      6 ns         -0.901 ns   minus the largest hold requirement
+``ctrl_rst_n``                                 of sky130hd's rising-edge flip-flops
+                                               (``dfstp_2``, slow corner; 0.039 ns
+                                               at the fast corner)
+``ctrl_rst_n``        6 ns         -3.091 ns   minus the largest removal time of a
+                                               sky130hd flop's reset pin
+                                               (``dfrtp_2``, ``dfrtp_4``,
+                                               ``dfrbp_2``, slow corner; 0.599 ns
+                                               at the fast corner), since it may
+                                               drive the controller's reset
+                                               directly
+====================  ===========  ==========  ====================================
+
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
+
+One layout run at the defaults, ``make pnr-safe_seq``:
+
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       2,070, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +2.584 ns / +9.837 ns
+hold slack, slow / fast           +0.744 ns / +0.062 ns
+cells (without fill cells)        2,497, of them 592 tap cells and 291 delay
+                                  cells
+flops                             273 (267 with reset, 6 with set)
+worst setup path (slow and fast)  ``u_seq.u_out_tmr.replica_q[1]$_DFF_PN1_/Q``
+                                  -> ``ctrl_rst_n``
+================================  ============================================
+
+The worst setup path is the removal requirement's price: to keep
+``ctrl_rst_n`` 3.19 ns after the edge at the fast corner (3.091 ns plus the
+hold uncertainty), the hold repair put seven delay cells after the output
+voter (7.3 ns at the slow corner) and one before it, on one replica; the output arrives at 10.92 ns
+against 13.50 ns required (the output delay being 6 ns). Every other output
+and the input paths have more slack. The delay cells are buffers, so the
+voted output still switches once per state change. The routed netlist
+passes ``make gate-safe_seq`` (from X through reset, and the top-level test
+against the model).
