@@ -766,5 +766,48 @@ Implementation
 ==============
 
 sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V)
-and fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of
-the period on every port except ``clk``.
+and fast (ff, -40 C, 1.95 V) corners, ``sky130_fd_sc_hd__buf_4`` driving
+every input and 15 fF on every output (``flow/cfg_bank/``). Every port but
+``clk`` has a maximum delay for setup and a minimum delay for hold:
+
+======================  ===========  ==========  ==================================
+ports                   setup (max)  hold (min)  reason of the minimum
+======================  ===========  ==========  ==================================
+every input, ``rst_n``  6 ns         0 ns        the drivers' minimum
+included                                         clock-to-output, not known
+                                                 (neighbours not named)
+every output            6 ns         -0.901 ns   minus the largest hold requirement
+                                                 of sky130hd's rising-edge
+                                                 flip-flops (``dfstp_2``, slow
+                                                 corner; 0.039 ns at the fast
+                                                 corner)
+======================  ===========  ==========  ==================================
+
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
+
+One layout run at the defaults, ``make pnr-cfg_bank``:
+
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       9,038, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +0.344 ns / +5.097 ns
+hold slack, slow / fast           +0.852 ns / +0.096 ns
+cells (without fill cells)        11,814, of them 2,805 tap cells and 958
+                                  delay cells
+flops                             1,378 (1,078 with reset, 300 with set)
+worst setup path (slow and fast)  ``paddr[1]`` -> ``pslverr``
+================================  ============================================
+
+The worst setup path is the zero-wait slave's combinational decode from
+``paddr`` to ``pslverr`` (see APB transfers). Since ``paddr`` may change at
+the edge and ``pslverr`` must hold 1.0 ns after it at the fast corner
+(0.901 ns plus the hold uncertainty), the hold repair put delay cells on
+that path, and at the slow corner it arrives at 13.16 ns against 13.50 ns
+required (the output delay being 6 ns). The routed netlist passes
+``make gate-cfg_bank`` (from X through reset, and the APB test against the
+register model).
