@@ -906,6 +906,53 @@ count here too:
 Implementation
 ==============
 
-sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
-fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of the
-period on every port but the clock.
+sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V)
+and fast (ff, -40 C, 1.95 V) corners, ``sky130_fd_sc_hd__buf_4`` driving
+every input and 15 fF on every output (``flow/evt_builder/``). Every port but
+``clk`` has a maximum delay for setup and a minimum delay for hold:
+
+======================  ===========  ==========  ==================================
+ports                   setup (max)  hold (min)  reason of the minimum
+======================  ===========  ==========  ==================================
+every input, ``rst_n``  6 ns         0 ns        the drivers' minimum
+included                                         clock-to-output, not known
+                                                 (neighbours not named)
+every output            6 ns         -0.901 ns   minus the largest hold requirement
+                                                 of sky130hd's rising-edge
+                                                 flip-flops (``dfstp_2``, slow
+                                                 corner; 0.039 ns at the fast
+                                                 corner)
+======================  ===========  ==========  ==================================
+
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
+
+One layout run at the defaults, ``make pnr-evt_builder``:
+
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       14,385, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +1.255 ns / +9.659 ns
+hold slack, slow / fast           +0.520 ns / +0.114 ns
+cells (without fill cells)        20,426, of them 5,952 tap cells and 801
+                                  delay cells
+flops                             3,241 (1,321 with reset; 1,920 without, with
+                                  enable: the FIFO storage and the capture
+                                  entries)
+worst setup path, slow            ``u_packer.u_state_tmr.replica_q[47]$_DFF_PN0_/Q``
+                                  ->
+                                  ``u_age_arb.u_age_tmr.replica_q[477]$_DFF_PN0_/D``
+worst setup path, fast            ``u_fifo.u_ptr_tmr.replica_q[13]$_DFF_PN0_/Q``
+                                  -> ``wr_data[21]``
+================================  ============================================
+
+At the slow corner the worst path runs from a replica of the packer's state
+through its voter and the packer's compare and drain logic into a replica of
+the arbiter's age matrix, register to register; at the fast corner it is a
+FIFO pointer replica to ``wr_data``. The routed netlist passes
+``make gate-evt_builder`` (from X through reset, and the top-level test
+against the model).
