@@ -710,33 +710,52 @@ Implementation
 ==============
 
 sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V)
-and fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of
-the period on every port but ``clk``, ``sky130_fd_sc_hd__buf_4`` driving
-every input, 15 fF on every output (``flow/hk_uart/``).
+and fast (ff, -40 C, 1.95 V) corners, ``sky130_fd_sc_hd__buf_4`` driving
+every input and 15 fF on every output (``flow/hk_uart/``). Every port but
+``clk`` has a maximum delay for setup and a minimum delay for hold:
+
+======================  ===========  ==========  ==================================
+ports                   setup (max)  hold (min)  reason of the minimum
+======================  ===========  ==========  ==================================
+every input, ``rst_n``  6 ns         0 ns        the drivers' minimum
+included                                         clock-to-output, not known
+                                                 (neighbours not named)
+every output            6 ns         -0.901 ns   minus the largest hold requirement
+                                                 of sky130hd's rising-edge
+                                                 flip-flops (``dfstp_2``, slow
+                                                 corner; 0.039 ns at the fast
+                                                 corner)
+======================  ===========  ==========  ==================================
+
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
 
 ``make elab-hk_uart`` at both parameter sets: no latch, loop, undriven or
 multiply driven net; the five TMR registers keep every bit in all three
 replicas with three voters each at the defaults (13, 40, 16, 8 and 32 bits
 per replica), one copy each in the second set.
 
-One layout run, ``make pnr-hk_uart`` (``flow/pnr_check.py``: PASS), at the
-defaults:
+One layout run at the defaults, ``make pnr-hk_uart``:
 
-=============================  =========================================
-figure                         value
-=============================  =========================================
-cells in the routed netlist    4,557 (760 flops: 717 with reset, 43 with
-                               set)
-design area                    48,380 um^2, 41 % utilization
-routed nets                    4,730, none unrouted, 0 DRC violations
-setup slack, slow / fast       +2.158 ns / +10.041 ns
-hold slack, slow / fast        +0.848 ns / +0.195 ns
-worst setup path (slow)        ``period[2]`` (6 ns input delay) through
-                               the period compare and the start decision
-                               to the enables of the snapshot registers
-=============================  =========================================
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       5,030, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +1.926 ns / +9.964 ns
+hold slack, slow / fast           +0.683 ns / +0.066 ns
+cells (without fill cells)        6,398, of them 1,536 tap cells and 491 delay
+                                  cells
+flops                             760 (717 with reset, 43 with set)
+worst setup path (slow and fast)  ``period[2]`` ->
+                                  ``u_snapshot.snap_fr_words_q[123]$_DFFE_PN0P_/D``
+================================  ============================================
 
 The start decision is combinational from ``trigger`` and ``period`` to
 every sample register's enable, so that the sampling cycle is the
-request's own; it is the longest path and meets 50 MHz with 2.2 ns to
-spare at the slow corner.
+request's own; it is the longest path and meets 50 MHz with 1.9 ns to
+spare at the slow corner (``period`` arriving 6 ns after the edge). The
+routed netlist passes ``make gate-hk_uart`` (from X through reset, and
+frames against the model).
