@@ -779,36 +779,58 @@ Implementation
 ==============
 
 sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
-fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of the
-period on every port but the clock, a ``buf_4`` driving every input, 15 fF
+fast (ff, -40 C, 1.95 V) corners, a ``buf_4`` driving every input, 15 fF
 on every output; the bin RAMs are outside the block, so their read data is
-an input and their address, enable and write data are outputs under the
-same delays. ``flow/spec_hist/`` holds the settings and constraints.
+an input and their address, enable and write data are outputs.
+``flow/spec_hist/`` holds the settings and constraints. Every port but
+``clk`` has a maximum delay for setup and a minimum delay for hold:
 
-One ``make pnr-spec_hist`` run at the default parameters, ``pnr_check``
-PASS:
+======================  ===========  ==========  ==================================
+ports                   setup (max)  hold (min)  reason of the minimum
+======================  ===========  ==========  ==================================
+every input, ``rst_n``  6 ns         0 ns        the drivers' minimum
+and the RAMs' read                               clock-to-output, not known
+data included                                    (neighbours and RAMs not named)
+``mem0_*`` and          6 ns         +0.052 ns   minus the SRAM macros' hold
+``mem1_*`` enables,                              requirement, -0.052 ns
+addresses and write                              (``sram_1rw1r_32_256_8``; given at
+data                                             the typical point only, 1.8 V and
+                                                 25 C)
+every other output      6 ns         -0.901 ns   minus the largest hold requirement
+                                                 of sky130hd's rising-edge
+                                                 flip-flops (``dfstp_2``, slow
+                                                 corner; 0.039 ns at the fast
+                                                 corner)
+======================  ===========  ==========  ==================================
 
-======================================  =======================================
-figure                                  value
-======================================  =======================================
-routed nets                             5732, none unrouted
-router DRC violations                   0
-setup slack, slow / fast                +4.844 ns / +10.631 ns
-hold slack, slow / fast                 +0.808 ns / +0.168 ns
-cells after routing (without tap and    5672, of them 955 flops (654 with
-fill cells)                             reset), 130 clock buffers, 478 timing
-                                        repair buffers
-standard-cell area, utilization         62 873 um^2, 41 %
-======================================  =======================================
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
 
-The worst setup path at the slow corner runs from a readout-control replica
-(FIFO pointer) through its voter, the FIFO count and the valid gating to
-``out_data`` (arrival 8.66 ns against 13.50 ns required, the output delay
-being 6 ns). The accumulation path has more slack at the slow corner: read
-data on the pins through the decoder into C +8.55 ns; C through the
-forwarding multiplexer, the increment and the encoder into W +9.58 ns. The
-readout's decode into the FIFO has +6.91 ns and the bin mapping into M
-+7.25 ns. The pipeline needs no further stage at 50 MHz. The run synthesized the RTL as it stood before the syndrome was
-split into its own process in ``sh_accum`` and ``sh_readout``; Yosys'
-``equiv_make``, ``equiv_simple`` and ``equiv_induct`` prove that RTL and the
-present one equivalent.
+One ``make pnr-spec_hist`` run at the default parameters:
+
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       5,765, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +4.319 ns / +10.596 ns
+hold slack, slow / fast           +0.812 ns / +0.073 ns
+cells (without fill cells)        7,732, of them 2,030 tap cells and 354 delay
+                                  cells
+flops                             955 (654 with reset, 301 without)
+worst setup path, slow            ``bin_offset[0]`` ->
+                                  ``u_bin_map.kind_m[1]$_DFF_P_/D``
+worst setup path, fast            ``u_readout.u_ro_tmr.replica_q[41]$_DFF_PN0_/Q``
+                                  -> ``out_data[7]``
+================================  ============================================
+
+The worst setup path at the slow corner runs from ``bin_offset`` through
+the bin mapping's subtract and shift into stage M (arrival 16.09 ns against
+20.41 ns required): since ``bin_offset`` may change at the edge, the hold
+repair put three delay cells on that path (3.4 ns at the slow corner). At
+the fast corner the worst path runs from a readout-control replica to
+``out_data``. The pipeline needs no further stage at 50 MHz. The routed
+netlist passes ``make gate-spec_hist`` (from X through reset, and the
+top-level test against the model).
