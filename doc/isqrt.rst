@@ -650,12 +650,58 @@ so order, tags and the exact result hold for every radicand.
 Implementation
 ==============
 
-sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
-fast (ff, -40 C, 1.95 V) corners, an input and output delay of 30 % of the
-period on every port. No path runs from an input port to an output port;
+sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V)
+and fast (ff, -40 C, 1.95 V) corners, ``sky130_fd_sc_hd__buf_4`` driving
+every input and 15 fF on every output (``flow/isqrt/``). Every port but
+``clk`` has a maximum delay for setup and a minimum delay for hold:
+
+======================  ===========  ==========  ==================================
+ports                   setup (max)  hold (min)  reason of the minimum
+======================  ===========  ==========  ==================================
+every input, ``rst_n``  6 ns         0 ns        the drivers' minimum
+included                                         clock-to-output, not known
+                                                 (neighbours not named)
+every output            6 ns         -0.901 ns   minus the largest hold requirement
+                                                 of sky130hd's rising-edge
+                                                 flip-flops (``dfstp_2``, slow
+                                                 corner; 0.039 ns at the fast
+                                                 corner)
+======================  ===========  ==========  ==================================
+
+No path runs from an input port to an output port;
 ``out_ready`` has the remaining 70 % to the buffer's control and data
 enables. The critical path is a stage: ``BITS_PER_CYCLE`` dependent
 add/subtracts of up to ``PART_REM_W`` bits, each waiting for the sign of
 the one before. The 50 MHz target applies at the defaults, where the
 layout run is made; other parameter sets (the longest stage is
 ``BITS_PER_CYCLE`` 4 at ``RADICAND_W`` 64) are not timed.
+
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
+
+One layout run at the defaults, ``make pnr-isqrt``:
+
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       2,034, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +7.888 ns / +12.315 ns
+hold slack, slow / fast           +0.761 ns / +0.116 ns
+cells (without fill cells)        2,661, of them 782 tap cells and 213 delay
+                                  cells
+flops                             429 (11 with reset; 418 without, with
+                                  enable: the pipeline and buffer data)
+worst setup path, slow            ``u_pipe.gen_stage[7].u_stage.stage_next_partial_k[71]$_DFFE_PP_/Q``
+                                  ->
+                                  ``u_pipe.gen_stage[8].u_stage.stage_next_partial_k[72]$_DFFE_PP_/D``
+worst setup path, fast            ``u_fix.out_valid$_DFFE_PN0P_/Q`` ->
+                                  ``out_valid``
+================================  ============================================
+
+The worst setup path at the slow corner is a stage, register to register;
+at the fast corner it is ``out_valid``'s flop to its port. The routed
+netlist passes ``make gate-isqrt`` (from X through reset, and results
+against ``math.isqrt``).
