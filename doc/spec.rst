@@ -1320,6 +1320,59 @@ Implementation
 ==============
 
 sky130hd, one clock at 50 MHz (20 ns period), slow (ss, 100 C, 1.60 V) and
-fast (ff, -40 C, 1.95 V) corners. Input and output delays of 30 % of the
-period on every client port and on the memory outputs, 50 % on
-``mem_rdata`` (the macro's access time).
+fast (ff, -40 C, 1.95 V) corners, ``sky130_fd_sc_hd__buf_4`` driving every
+input and 15 fF on every output (``flow/``). Every port but ``clk`` has a
+maximum delay for setup (30 % of the period on the client ports and the
+memory outputs, 50 % on ``mem_rdata``, the macro's access time) and a
+minimum delay for hold:
+
+======================  ===========  ==========  ==================================
+ports                   setup (max)  hold (min)  reason of the minimum
+======================  ===========  ==========  ==================================
+every client input,     6 ns         0 ns        the drivers' minimum
+``rst_n`` included                               clock-to-output, not known
+                                                 (neighbours not named)
+``mem_rdata``           10 ns        0 ns        the SRAM macro's minimum
+                                                 clock-to-output, not known (macro
+                                                 not named)
+``mem_en``,             6 ns         +0.052 ns   minus the SRAM macros' hold
+``mem_we``,                                      requirement, -0.052 ns
+``mem_addr``,                                    (``sram_1rw1r_32_256_8``; given at
+``mem_wdata``                                    the typical point only, 1.8 V and
+                                                 25 C)
+every other output      6 ns         -0.901 ns   minus the largest hold requirement
+                                                 of sky130hd's rising-edge
+                                                 flip-flops (``dfstp_2``, slow
+                                                 corner; 0.039 ns at the fast
+                                                 corner)
+======================  ===========  ==========  ==================================
+
+The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
+covers the change from the estimated parasitics of the repair to the routed
+ones.
+
+One layout run at the defaults, ``make pnr-nibble_scrub``:
+
+================================  ============================================
+figure                            value
+================================  ============================================
+``flow/pnr_check.py``             PASS
+routed nets                       3,924, none unrouted
+router DRC violations             0
+setup slack, slow / fast          +3.172 ns / +6.026 ns
+hold slack, slow / fast           +0.610 ns / +0.116 ns
+cells (without fill cells)        5,202, of them 1,357 tap cells and 655 delay
+                                  cells
+flops                             730 (492 with reset or set, 238 without)
+worst setup path (slow and fast)  ``rd_req`` -> ``rd_gnt``
+================================  ============================================
+
+The worst setup path at both corners is the combinational grant from
+``rd_req`` to ``rd_gnt``: ``rd_req`` may change at the edge and ``rd_gnt``
+must hold 1.0 ns after it at the fast corner (0.901 ns plus the hold
+uncertainty), so the hold repair put delay cells on it, and at the slow
+corner it arrives at 10.33 ns against 13.50 ns required. In the same run's
+routed design (its netlist, constraints and extracted parasitics read into
+OpenSTA), the worst hold path from ``mem_rdata``, into the C-stage capture
+flops, has +0.347 ns at the fast corner, and from ``wr_addr``, into the
+memory address register, +0.223 ns.
