@@ -48,6 +48,9 @@ async def gate_reset_from_x(dut):
         if hasattr(dut, name):
             getattr(dut, name).value = 0
     dut.scrub_en.value = 1
+    # A clock held low until it starts, so that its first edge is a real 0-to-1 one: the cell
+    # models' flops do not load on a clock leaving X.
+    dut.clk.value = 0
     dut.rst_n.value = 0
     await Timer(5, "ns")
     # The asynchronous reset alone, before any clock edge.
