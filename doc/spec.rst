@@ -141,6 +141,8 @@ port                   dir    width       meaning
 ``mem_addr``           out    ADDR_W      SRAM address, meaningful with ``mem_en``;
                                           zero in a cycle with ``mem_en`` low, but
                                           for the cycle in which ``rst_n`` falls
+                                          and before the first clock edge after
+                                          power-up
 ``mem_wdata``          out    CODE_W      SRAM write codeword, meaningful with
                                           ``mem_we``
 ``mem_rdata``          in     CODE_W      SRAM read codeword, one cycle after a read

@@ -119,8 +119,8 @@ nibble_scrub, release 1.0:
 | initialization, `init_req` to `init_done` | 16,384 cycles to within one frame (specification) | 16,384 cycles with the request in phase 1; `init_busy` 16,381 to 16,384 cycles by the request's phase | `make test` (`test_init_power_up`) |
 | single errors corrected, double errors detected, on the model | all | all (39 + 741 patterns at `DATA_W` 32; also 8, 16, 64) | `make test` (`tests/model/test_hsiao_model.py`) |
 | TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 10 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
-| line and branch coverage of the RTL | 90 % each | lines 95.74 % (539 of 563 points), branches 99.21 % (250 of 252); every missed line point is in `ns_pkg::hsiao_encode`, which runs only at elaboration (for the initialization codeword) | `make coverage` |
-| cover points of the test plan | all hit | 60 of 60 hit (the stage-D cancellation point went with the compare) | `make coverage` |
+| line and branch coverage of the RTL | 90 % each | lines 95.80 % (548 of 572 points), branches 98.11 % (259 of 264); the misses are `ns_tmr_reg`'s refresh arm where the enable is tied high (the address register's among them), `ns_pkg::hsiao_encode` (elaboration only) and the counters' saturation hold at `COUNT_W` 16, as the specification's test plan lists | `make coverage` |
+| cover points of the test plan | all hit | 69 of 69 hit | `make coverage` |
 | key control properties | proved | 8 properties, 34 SymbiYosys tasks, all PASS (unbounded, k-induction) | `make formal` |
 | mutants | 30, each killed or at most two waived | 30 of 30 killed on this revision's RTL, none waived; 19 in control logic, lines drawn with `shuf` from 370 candidate lines; five rows (m04, m07, m14, m15, m23) follow their statements to new lines, m15's text rewritten for its changed statement | `make mutants-nibble_scrub` |
 
@@ -147,7 +147,7 @@ Companion blocks:
 | isqrt | latency | `ROOT_W / BITS_PER_CYCLE + 1` cycles (9 at the defaults) | every result in its specified cycle; equal to the latency for every result at full rate | `make test-isqrt` |
 | cfg_bank | single-replica upset in every configuration and lock bit | no output change, sticky bit set, counted once | all 514 bits at the defaults | `make test-cfg_bank` |
 | cfg_bank, evt_builder | TMR replicas after flattened synthesis | 3 replicas, 3 voters | 18 and 9 registers intact | `make elab` |
-| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.85 % (637 of 651), branches 100 % (204 of 204), 51 of 51 cover points | `make coverage` |
+| evt_builder | line and branch coverage, cover points | 90 % each, all hit | lines 97.86 % (641 of 655), branches 99.04 % (206 of 208; the points of the shared `ns_tmr_reg`, which changed, counted anew), 51 of 51 cover points | `make coverage` |
 | isqrt | line and branch coverage, cover points | 90 % each, all hit | lines 100 % (1,158 of 1,158), branches 99.56 % (896 of 900), 44 of 44 cover points | `make coverage` |
 | cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage` |
 | safe_seq | line and branch coverage, cover points | 90 % each, all hit | lines 98.06 % (304 of 310), branches 97.90 % (233 of 238), 59 of 59 cover points | `make coverage` |
@@ -180,25 +180,31 @@ and their parameters are in its specification's section "Formal proofs".
 
 ## Release checks
 
-`make pnr` and `make gate` are release checks and are not part of CI. The
-runs below (OpenROAD flow, sky130hd, 20 ns clock, slow and fast corners,
-delays, driving cells and loads on every port as each block's constraint
-file sets them) used the RTL of this revision for isqrt, cfg_bank, safe_seq
-and hk_uart; spec_hist's is noted below the table. nibble_scrub's and
-evt_builder's RTL changed in this revision (the dead stage-D snoop compare
-removed; the age matrix without its diagonal and the pick register) and
-their new layout runs did not finish here: their rows are of the previous
-RTL and are not a release check of this one.
+`make pnr` and `make gate` are release checks and are not part of CI. Every
+block was laid out again on this revision's RTL and constraints (OpenROAD
+flow, sky130hd, 20 ns clock, slow and fast corners), one run each, at most
+two side by side on a shared 8-core machine. Every port now carries a
+`-max` delay for setup (unchanged) and a `-min` delay for hold, each with
+its reason in the block's constraint file: 0 ns on every input (the
+neighbours' and the SRAM macro's minimum clock-to-output is not known),
+minus the receiver's hold requirement on every output (-0.901 ns into a
+neighbour's sky130hd flops, the library's largest rising-edge flop hold at
+either corner; +0.052 ns on the SRAM pins of nibble_scrub and spec_hist,
+the sky130 SRAM macros' hold, given at their typical point only;
+-3.091 ns on safe_seq's `ctrl_rst_n`, the flops' largest removal time,
+since it may drive a reset pin), and the flow repairs hold against them
+with a margin of 0.1 ns (`HOLD_SLACK_MARGIN`). Driving cells, loads and
+clock uncertainty are as before.
 
 | block | routed | router DRC | setup slack slow / fast | hold slack slow / fast | cells (of them tap cells) | flops | by |
 |---|---|---|---|---|---|---|---|
-| nibble_scrub (previous RTL, with the stage-D snoop compare) | 3,496 nets, none unrouted | 0 | +4.755 / +6.521 ns | +0.614 / +0.118 ns | 4,781 (1,357) | 730 | `make pnr-nibble_scrub` |
-| evt_builder (previous RTL, with the age-matrix diagonal and no pick register) | 13,236 nets, none unrouted | 0 | +1.345 / +10.067 ns | +1.225 / +0.306 ns | 19,275 (5,976) | 3,274 | `make pnr-evt_builder` |
-| isqrt | 1,907 nets, none unrouted | 0 | +7.879 / +12.682 ns | +0.766 / +0.151 ns | 2,534 (782) | 429 | `make pnr-isqrt` |
-| cfg_bank | 8,648 nets, none unrouted | 0 | +2.363 / +5.738 ns | +0.948 / +0.228 ns | 11,426 (2,805) | 1,378 | `make pnr-cfg_bank` |
-| safe_seq | 1,959 nets, none unrouted | 0 | +2.958 / +10.450 ns | +1.219 / +0.315 ns | 2,385 (592) | 273 | `make pnr-safe_seq` |
-| hk_uart | 4,730 nets, none unrouted | 0 | +2.158 / +10.041 ns | +0.848 / +0.195 ns | 6,095 (1,536) | 760 | `make pnr-hk_uart` |
-| spec_hist | 5,732 nets, none unrouted | 0 | +4.844 / +10.631 ns | +0.808 / +0.168 ns | 7,702 (2,030) | 955 | `make pnr-spec_hist` |
+| nibble_scrub | 3,924 nets, none unrouted | 0 | +3.172 / +6.026 ns | +0.610 / +0.116 ns | 5,202 (1,357) | 730 | `make pnr-nibble_scrub` |
+| evt_builder | 14,385 nets, none unrouted | 0 | +1.255 / +9.659 ns | +0.520 / +0.114 ns | 20,426 (5,952) | 3,241 | `make pnr-evt_builder` |
+| isqrt | 2,034 nets, none unrouted | 0 | +7.888 / +12.315 ns | +0.761 / +0.116 ns | 2,661 (782) | 429 | `make pnr-isqrt` |
+| cfg_bank | 9,038 nets, none unrouted | 0 | +0.344 / +5.097 ns | +0.852 / +0.096 ns | 11,814 (2,805) | 1,378 | `make pnr-cfg_bank` |
+| safe_seq | 2,070 nets, none unrouted | 0 | +2.584 / +9.837 ns | +0.744 / +0.062 ns | 2,497 (592) | 273 | `make pnr-safe_seq` |
+| hk_uart | 5,030 nets, none unrouted | 0 | +1.926 / +9.964 ns | +0.683 / +0.066 ns | 6,398 (1,536) | 760 | `make pnr-hk_uart` |
+| spec_hist | 5,765 nets, none unrouted | 0 | +4.319 / +10.596 ns | +0.812 / +0.073 ns | 7,732 (2,030) | 955 | `make pnr-spec_hist` |
 
 `flow/pnr_check.py` read the reports of each run in the table and passed
 it. Cells count every placed cell but fill cells. The worst setup path at
@@ -206,38 +212,31 @@ the slow corner, as `flow/pnr_check.py` prints it from the layout reports:
 
 | block | start point | end point | slack |
 |---|---|---|---|
-| isqrt | `u_pipe.gen_stage[7].u_stage.stage_next_partial_k[71]` (flop) | `u_pipe.gen_stage[8].u_stage.stage_next_partial_k[72]` (flop) | +7.879 ns |
-| nibble_scrub, evt_builder | not reported: their last completed runs are of the previous RTL and predate the path report | | |
-| cfg_bank | not reported: its run predates the path report | | +2.363 ns |
-| safe_seq | input `timeout_ticks[2]` | `u_seq.u_step_tmr.replica_q[8]` | +2.958 ns |
-| hk_uart | input `period[2]` | `u_snapshot.snap_fr_words_q[20]` (sample register enable) | +2.158 ns |
-| spec_hist | `u_readout.u_ro_tmr.replica_q[82]` (readout control, through its voter and the FIFO count) | output `out_data[9]` | +4.844 ns |
+| nibble_scrub | input `rd_req` | output `rd_gnt` | +3.172 ns |
+| evt_builder | `u_packer.u_state_tmr.replica_q[47]` (packer state) | `u_age_arb.u_age_tmr.replica_q[477]` (age matrix) | +1.255 ns |
+| isqrt | `u_pipe.gen_stage[7].u_stage.stage_next_partial_k[71]` | `u_pipe.gen_stage[8].u_stage.stage_next_partial_k[72]` | +7.888 ns |
+| cfg_bank | input `paddr[1]` | output `pslverr` (zero-wait APB response) | +0.344 ns |
+| safe_seq | `u_seq.u_out_tmr.replica_q[1]` | output `ctrl_rst_n` (through the delay cells its removal requirement needs) | +2.584 ns |
+| hk_uart | input `period[2]` | `u_snapshot.snap_fr_words_q[123]` (sample register enable) | +1.926 ns |
+| spec_hist | input `bin_offset[0]` | `u_bin_map.kind_m[1]` (stage M) | +4.319 ns |
 
-cfg_bank's RTL did not change since its layout run, which was made before
-`flow/signoff.tcl` reported paths, and it was not laid out again. The safe_seq, hk_uart and spec_hist runs were made
-with the flow scripts of their branches, and their final report stage
-(`do-6_report` of the OpenROAD flow, which reruns `flow/signoff.tcl` on the
-routed design) was run again with the present scripts to print the path;
-the figures did not change. spec_hist's run is of its RTL before one later
-change, which moved the syndrome of the accumulation and readout paths into
-a process of its own (for Verilator's ordering; a Yosys equivalence check
-of the two versions passed).
+The hold repair put delay cells wherever an input with its 0 ns minimum
+reaches a flop, or a flop reaches an output that must hold past the edge;
+that is what moved the setup figures of the combinational port-to-port
+paths since the previous runs (cfg_bank's `paddr` to `pslverr` from +2.363
+to +0.344 ns, nibble_scrub's worst path is now `rd_req` to `rd_gnt`).
 
 The gate-level tests (`make gate`) ran in Icarus with the sky130hd cell
-models (`-DFUNCTIONAL`, unit delays) on each block's routed netlist at its
-default parameters; each started from X with `rst_n` low and checked every
-control output known in every reset cycle and after it, then ran one
-top-level test against the block's model in every cycle. isqrt's ran on its
-new netlist; the nibble_scrub and evt_builder rows are of the previous RTL's
-netlists and were not rerun (no new netlist). The nibble_scrub,
-evt_builder and cfg_bank gate benches have since moved to the shared helpers
-of `tests/bench_util.py` (nibble_scrub's runner to
-`tests/gate/gate_runner.py`) and have not run at gate level since; isqrt's
-moved too and passed on its new netlist after the move:
+models (`-DFUNCTIONAL`, unit delays) on each of these routed netlists at
+its default parameters; each started from X with `rst_n` low and checked
+every control output known in every reset cycle and after it, then ran one
+top-level test against the block's model in every cycle. The nibble_scrub,
+evt_builder and cfg_bank benches ran on a netlist for the first time since
+they moved to the shared helpers of `tests/bench_util.py`; all seven passed:
 
 | block | from X through reset | top-level test | by |
 |---|---|---|---|
-| nibble_scrub | all 25 control outputs known (every output but `rd_data` and `mem_wdata`, which the specification leaves unreset), in every reset cycle and the 64 after it | writes, reads, a single-bit error corrected and written back, a double-bit error flagged and not written back, a scrub write-back; grant-to-data latency 5 for every read | `make gate-nibble_scrub` |
+| nibble_scrub | every control output known (all but `rd_data` and `mem_wdata`, which the bench leaves out as data) in every reset cycle and the 64 after it, but `mem_addr` before the first edge: its register has no reset, and it is known and 0 from the first edge in reset | writes, reads, a single-bit error corrected and written back, a double-bit error flagged and not written back, a scrub write-back; grant-to-data latency 5 for every read | `make gate-nibble_scrub` |
 | evt_builder | 7 control outputs known before the first edge, in 4 reset cycles and the 65 after release, `wr_req` low (`wr_data`, the unreset FIFO storage, left out) | hits on several channels and in one cycle, a loss burst with the writer stalled, skipped and spurious grants, an epoch boundary, a reset in operation; every granted word, address and `lost_count` as the model's; latency at most 253 cycles where the bound's conditions hold | `make gate-evt_builder` |
 | isqrt | `in_ready` and `out_valid` known and low in reset, then as the slot model after release (results, unreset, left out) | 2,687 results against `math.isqrt` in order: corner values at full rate, gaps, back-pressure, a full stall, resets with results in flight | `make gate-isqrt` |
 | cfg_bank | all 5 outputs known and at their reset values before the first edge, in 4 reset cycles and the 17 after release | 1,937 APB transfers against the register model in every cycle: every register kind, byte lanes and masks, error responses, lock and keys, back-to-back transfers, single-replica upsets forced on the netlist's replica nets, 28 resets in operation | `make gate-cfg_bank` |
@@ -294,19 +293,20 @@ nibble_scrub:
   initial values and hierarchical references that only the proofs need);
   they pass slang and the Verible format check by hand.
 - The gate-level tests run the netlist at the default parameters only.
-- Not run on this revision's RTL: the layout (`make pnr-nibble_scrub`) and
-  the gate-level test (`make gate-nibble_scrub`, whose bench now goes
-  through the shared runner). The stage-D compare's removal is a release
-  change until both have passed.
+- The hold constraints take the largest hold requirement of the library's
+  rising-edge flops (at the slow corner, with the tables' largest clock
+  slew) for both corners, and 0 ns as every input's minimum delay; a real
+  neighbour's figures would ask for fewer delay cells.
 
 evt_builder:
 
-- Not run on this revision's RTL: the layout and the gate-level test. The
-  pick register was added to take the arbiter out of the one-cycle path
-  through capture, arbiter and packer (+1.07 ns at the slow corner after
-  global routing on the previous RTL); after clock-tree synthesis the new
-  RTL's worst register-to-register estimate is +3.02 ns (packer epoch
-  compare through the drain decision to the age matrix), not signed off.
+- The worst setup path, +1.255 ns at the slow corner, runs from the
+  packer state to the age matrix (`make pnr-evt_builder`).
+- Its FIFO storage (`eb_fifo_mem`, flops behind a wrapper so that a macro
+  can replace it) is written from the FIFO's reset pointer: a push cut by
+  the assertion of `rst_n` may land in another entry, which is harmless as
+  reset empties the FIFO, but a macro put in its place would see its
+  address move under a write as nibble_scrub's SRAM did.
 - The latency bound is derived by argument in the specification, not
   proved. It counted three words per capture until the formal proofs found a
   capture that puts four into the stream (epoch, a status word for a loss
@@ -357,9 +357,10 @@ isqrt:
 
 cfg_bank:
 
-- Its RTL did not change, but its gate bench moved to the shared helpers and
-  has not run on a netlist since; its worst setup path is not reported (the
-  layout run predates the path report).
+- The worst setup path is the zero-wait APB response, `paddr` to
+  `pslverr`, at +0.344 ns at the slow corner (`make pnr-cfg_bank`), after
+  the hold repair put delay cells on the inputs; it passes with the least
+  margin of the seven blocks.
 - The TMR proof runs at three registers with a table of its own; the
   register-rule proofs also at the defaults.
 - Not tested: voter faults, and upsets of the unprotected flops while
@@ -430,6 +431,12 @@ hk_uart:
 
 spec_hist:
 
+- Its RAM pins are decoded from the pipeline registers with their enables,
+  so at the assertion of `rst_n` the write addresses and data change with
+  the enables, and a write cut short may store a codeword at another bin.
+  The clear that follows every reset rewrites every bin of both banks before
+  the first event, so nothing of it survives (the specification's Reset
+  section); nibble_scrub, whose memory outlives reset, holds its pins instead.
 - A `period_end` while a swap is already held is absorbed: that period
   boundary is lost (the prolonged period's header says it was late).
 - After an illegal bank-control state (two replicas upset, or one without
