@@ -83,13 +83,16 @@ make lint test coverage elab formal mutants
 ```
 
 `bash .ci/run` does exactly that, from a clean clone, with nothing taken from
-the caller's home folder. The last run timed from a clean clone to its end
-was of the previous revision (four blocks, 144 tests, 30 mutants):
-25 min 19 s on 8 cores. This revision runs 304 pytest items,
-64 proof tasks and 210 mutants. Its clean-clone run, on 8 cores shared with
-layout runs, passed lint, test (304 passed in 28 min 32 s), coverage, elab
-and formal (64 tasks PASS) in its first 37 minutes; its mutant stage was not timed to
-the end (see the known issues).
+the caller's home folder. This revision runs 316 pytest items, 72 proof
+tasks and 210 mutants. Its clean-clone run (of the revision before the last
+checker assertion, `a_init_read_no_writeback`, the layout constraints and
+documents), on 8 cores shared with two layout runs, passed every stage in
+93 min: lint, test (316 passed in 56 min 30 s), coverage, elab, formal (72
+tasks PASS) and mutants (29 named tests pass on the unmodified RTL, then
+210 of 210 killed, none waived). The checker assertion added after it was
+run with `tests/top` (the initialization, top and soak benches), the
+evt_builder system benches and `make coverage-nibble_scrub`; the layout
+constraints are not read by CI.
 
 Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 `make elab-evt_builder`, ...).
@@ -378,10 +381,11 @@ cfg_bank:
 
 All blocks:
 
-- CI time: this revision's `bash .ci/run` was not timed to its end on a
-  clean clone; with seven blocks' tests and 210 mutants it is expected to
-  take well over the half hour the requirements aim at (each mutant is a
-  Verilator build of its own). The blocks' tests share one pytest run, the
+- CI time: this revision's clean-clone `bash .ci/run` took 93 min on a
+  machine shared with layout runs (the CI run of the previous landing
+  took 55 min), well over the half hour the
+  requirements aim at: seven blocks' tests and 210 mutants, each mutant a
+  Verilator build of its own. The blocks' tests share one pytest run, the
   mutants one pool and each block's proofs run side by side on the cores.
 - The companions' proof tasks have a time limit of 120 s each, as
   nibble_scrub's; alone they take up to 45 s, and nibble_scrub's queue tasks
