@@ -170,7 +170,7 @@ Companion blocks:
 | spec_hist | readout of a full bank | `NUM_BINS` + header words cycles without stalls | 1,032 cycles (20.64 us at 50 MHz); words plus stalls exactly with back-pressure | `make test-spec_hist` |
 | spec_hist | pipeline | count on the write pins 4 cycles after acceptance, visible in the RAM from the fifth (specification) | as specified in every test | `make test-spec_hist` |
 | spec_hist | key properties | proved | no count lost or doubled through the hazard unit, no accumulation access to the readout bank, one replica upset changes no output: 5 tasks at `VALUE_W` 4, `NUM_BINS` 8, `BIN_COUNT_W` 8, all PASS | `make formal-spec_hist` |
-| every block | mutants | 30, each killed or at most two waived | 30 of 30 killed for each of the six companions, none waived, each table run on its block's final RTL; nibble_scrub's whole table before the stage-D change (30 of 30) and its four moved rows after it; all 210 rows match their lines and all 29 named tests exist in this revision | `make mutants-<block>` |
+| every block | mutants | 30, each killed or at most two waived | 30 of 30 killed for each of the seven blocks, none waived, in this revision's clean-clone CI run | `make mutants` |
 
 Companion coverage exclusions, each a marked region with its reason on its
 line: the constant functions of `eb_pkg`, `sq_pkg`, `cb_pkg`, `wd_pkg` and
