@@ -123,7 +123,7 @@ name                 value   meaning
 ``RO_FIFO_DEPTH``    4       readout output FIFO entries
 ===================  ======  ====================================================
 
-The readout's latency, ``RO_LATENCY`` = 3 cycles from the first READOUT
+The readout's latency, ``RO_LATENCY`` = 4 cycles from the first READOUT
 cycle to the first ``out_valid``, follows from its stages (see Readout
 stream).
 
@@ -147,8 +147,10 @@ port                   dir    width              reset value      meaning
 ``out_ready``          in     1                                   the consumer takes it
 ``out_data``           out    32                 0                readout word; 0 while ``out_valid`` is low
 ``out_uncorr``         out    1                  0                the bin word had a double error (beside
-                                                                  ``out_data``); 0 for header words
-``out_last``           out    1                  0                the last bin word of a readout
+                                                                  ``out_data``); 0 for header words and
+                                                                  while ``out_valid`` is low
+``out_last``           out    1                  0                the last bin word of a readout; 0 while
+                                                                  ``out_valid`` is low
 ``mem0_rd_en``         out    1                  0                bank 0 read port: read ``mem0_rd_addr``
 ``mem0_rd_addr``       out    ``BIN_W``          0                0 while ``mem0_rd_en`` is low
 ``mem0_rd_data``       in     ``CODE_W``                          the word read, in the cycle after the read
@@ -184,7 +186,11 @@ port (1R1W; the sky130 1rw1r macros fit, their rw port as the write port),
 * **Read:** with ``memN_rd_en`` high in cycle t, the word at
   ``memN_rd_addr`` is sampled at the end of cycle t and is on
   ``memN_rd_data`` in cycle t+1 (one-cycle read). ``memN_rd_data`` is not
-  used in any other cycle.
+  used in any other cycle. The block loads it into a register at the end of
+  cycle t+1, with nothing but the bank multiplexer before that register,
+  and decodes it in the next cycle: the sky130 macros drive their read data
+  only after the falling edge of their clock, half a period into cycle t+1
+  (see Implementation).
 * **Write:** with ``memN_wr_en`` high in cycle t, ``memN_wr_data`` is written
   at ``memN_wr_addr`` at the end of cycle t; a read sampled at the end of
   cycle t+1 or later returns it.
@@ -224,11 +230,12 @@ accepted in cycle t:
    cycle   t          t+1            t+2               t+3                 t+4              t+5
           +--------+ +------------+ +---------------+ +-----------------+ +--------------+
           | A      | | M          | | D             | | C               | | W            |
-          | accept |-| token      |-| token         |-| token, counted  |-| bank, bin,   |--> RAM holds
-          | bin map| | read pins: | | rd_data pins, | | base = forward  | | codeword:    |    the new count
-          |        | | rd_en,     | | Hsiao decode; | | or RAM; +1 sat. | | write pins   |    from t+5
-          |        | | rd_addr    | | hazard compare| | or restart 1;   | | history H1,  |
-          |        | |            | | against C,W,H1| | Hsiao encode    | | H2 shift on  |
+          | accept |-| token      |-| token;        |-| token; Hsiao    |-| bank, bin,   |--> RAM holds
+          | bin map| | read pins: | | rd_data pins  | | decode; base =  | | codeword:    |    the new count
+          |        | | rd_en,     | | into C's raw  | | forward or RAM; | | write pins   |    from t+5
+          |        | | rd_addr    | | word; hazard  | | +1 sat. or      | | history H1,  |
+          |        | |            | | compare       | | restart 1;      | | H2 shift on  |
+          |        | |            | | against C,W,H1| | Hsiao encode    | |              |
           +--------+ +------------+ +---------------+ +-----------------+ +--------------+
    counted:          events, under-                   saturated, corr-   corr_pulse /
                      flow, overflow                   ected, uncorrect-  uncorr_pulse
@@ -241,9 +248,9 @@ register   fields                                   loaded
 =========  ======================================  =================================================
 M          valid, bank, kind, bin                  in ``sh_bin_map``, every cycle (valid = accepted)
 D          valid (in range), bank, bin             every cycle from M
-C          valid, bank, bin, forward select (3,    every cycle from D: the corrected count, the
-           one-hot or zero), count, status         decoder status (clean / corrected /
-           (3, one-hot)                            uncorrectable) and the hazard unit's select
+C          valid, bank, bin, forward select (3,    every cycle from D: the word on the read pins
+           one-hot or zero), raw word              of the token's bank as it is (``CODE_W``,
+           (``CODE_W``)                            undecoded) and the hazard unit's select
 W          valid, bank, bin, codeword              every cycle: the result of C
 H1         valid, bank, bin, count                 every cycle from W
 H2         count                                   every cycle from H1 (its bank and bin were
@@ -255,7 +262,8 @@ t is on the write pins in cycle t+4 and is in the RAM at the end of cycle
 t+4. A read whose address is on the pins in cycle t+5 or later returns the
 new count; the count is **visible in the RAM from cycle t+5**.
 
-**Stage C** computes, from its base count ``base``:
+**Stage C** decodes the raw word (syndrome, correction, status) and
+computes, from its base count ``base``:
 
 * if the decoder found a double error and the base came from the RAM: the
   bin **restarts at one**; uncorrectable;
@@ -375,8 +383,8 @@ n                       ACCUM, ``period_end`` (or ``pending``); events of cycle 
 n+1 ... n+4             DRAIN: the old bank's last writes (token of cycle n writes
                         in n+4); its counters complete by the end of n+3
 n+5                     READOUT: first word issued
-n+8 ... n+7+H+B         ``out_valid``, word w in cycle n+8+w
-n+8+H+B                 ACCUM: the next ``period_end`` is taken at once
+n+9 ... n+8+H+B         ``out_valid``, word w in cycle n+9+w
+n+9+H+B                 ACCUM: the next ``period_end`` is taken at once
 ======================  ==========================================================
 
 Period counters
@@ -448,20 +456,42 @@ word   bits           field
 ``out_last`` is high with word ``HDR_WORDS + NUM_BINS - 1`` only;
 ``out_uncorr`` is 0 on header words.
 
-**Read pipeline.** A word is *issued* in cycle c (the issue index steps),
-is in the read stage R in cycle c+1 (for a bin word, its read is on the
-readout bank's read pins), in the decode stage X in cycle c+2 (a header
-word is formed from the counters; a bin word is decoded from ``rd_data``,
-and the bin's **read-and-clear** write, the zero codeword at that address,
-is on the bank's write pins in the same cycle c+2), and is pushed into the
-output FIFO (``RO_FIFO_DEPTH`` = 4 entries) at the end of c+2; ``out_valid``
-with it from c+3. A word is issued in a READOUT cycle when words are left
-and ``count - taken + in_R + in_X < RO_FIFO_DEPTH`` (``count`` the FIFO's
-words, ``taken`` 1 if a word is taken in this cycle): nothing issued ever
-waits for room.
+**Read pipeline.** A word is *issued* in cycle c (the issue index steps)
+and passes three stages:
+
+::
+
+   cycle   c           c+1              c+2                  c+3                   c+4
+          +---------+ +--------------+ +------------------+ +-------------------+
+          | issue   | | R            | | X                | | Y                 |
+          | index   |-| bin word:    |-| bin word:        |-| header word formed|--> out_valid,
+          | steps   | | read pins of | | rd_data into X's | | from the counters,| out_data ...
+          |         | | the readout  | | raw word; zero   | | or bin word       |
+          |         | | bank         | | codeword on the  | | decoded; readout  |
+          |         | |              | | write pins (read-| | errors counted;   |
+          |         | |              | | and-clear)       | | pushed into FIFO  |
+          +---------+ +--------------+ +------------------+ +-------------------+
+
+* **R** (cycle c+1): a bin word's read is on the readout bank's read pins.
+* **X** (cycle c+2): the word on ``rd_data`` is loaded into X's raw word
+  register at the end of the cycle, undecoded; the bin's
+  **read-and-clear** write, the zero codeword at that address, is on the
+  bank's write pins in the same cycle.
+* **Y** (cycle c+3): a header word is formed from the counters; a bin word
+  is decoded from the raw word, and its readout error, if any, counted at
+  the end of the cycle. The word is pushed into the output FIFO
+  (``RO_FIFO_DEPTH`` = 4 entries) at the end of c+3; ``out_valid`` with it
+  from c+4.
+
+A word is issued in a READOUT cycle when words are left and ``count -
+taken + in_R + in_X + in_Y < RO_FIFO_DEPTH`` (``count`` the FIFO's words,
+``taken`` 1 if a word is taken in this cycle): nothing issued ever waits
+for room, and with one word taken per cycle the three stages and the head
+of the FIFO fill its four entries exactly, so a word is issued in every
+cycle.
 
 **Readout time.** The first word is issued in the first READOUT cycle (n+5
-after a swap at the end of n) and is offered from n+8 (``RO_LATENCY`` = 3).
+after a swap at the end of n) and is offered from n+9 (``RO_LATENCY`` = 4).
 From then on ``out_valid`` stays high until the last word is taken; with
 ``out_ready`` always high one word is taken per cycle and the whole bank,
 header included, takes ``HDR_WORDS + NUM_BINS`` cycles (1032 at the
@@ -504,10 +534,10 @@ register                      unit          instance         bits per replica
 bank control                  sh_bank_ctrl  ``u_ctrl_tmr``   state (3), ``acc_bank``, ``pending``,
                                                              ``late``, ``ptr`` (``BIN_W``),
                                                              ``period`` (16): 32 at the defaults
-readout control               sh_readout    ``u_ro_tmr``     issue index, R valid and index, X
-                                                             valid and index (``IDX_W`` each),
-                                                             FIFO write and read pointers (3
-                                                             each): 41 at the defaults
+readout control               sh_readout    ``u_ro_tmr``     issue index, R, X and Y valid and
+                                                             index (``IDX_W`` each index), FIFO
+                                                             write and read pointers (3 each):
+                                                             53 at the defaults
 ============================  ============  ===============  ====================================
 
 In the readout control a FIFO count (write minus read pointer) above 4 sets
@@ -527,9 +557,11 @@ M valid                        an event lost or a phantom event (events count an
 M bank, kind, bin              one event counted in the wrong bank, class or bin
 D valid, bank, bin             one count lost, added, or put into the wrong bank or bin (with its
                                read from another word)
-C count                        one bin written with a wrong count, encoded as valid: undetected
-C status, forward select       one event takes a wrong base (the RAM word or another write) or a
-                               wrong correction or restart; a wrong report pulse
+C raw word                     a single error that stage C's decoder corrects (reported and
+                               counted, the count right); with an error already in the word, a
+                               double error (restart at one); none if the token forwards
+C forward select               one event takes a wrong base (the RAM word or another write), or
+                               a report missed or made by the wrong base's errors
 W codeword                     one bin written with a single-bit error: corrected by its next
                                read, unless a token forwards the flipped count in the next three
                                cycles (then a wrong count, undetected)
@@ -537,6 +569,9 @@ W valid, bank, bin             one write lost or to the wrong word
 H1, H2                         a wrong count only if a token forwards from it
 period counters                one header field wrong (by the flipped bit's weight)
 readout error counters         header word 7 wrong
+readout X raw word             a single error that Y's decoder corrects (counted in the next
+                               header, the word right); with an error already in the word, the
+                               word flagged uncorrectable
 readout FIFO storage           one output word, flag or ``out_last`` wrong
 error report registers         one spurious or lost pulse, or a wrong ``err_bank``/``err_bin``
 ``tmr_err`` register           one spurious ``tmr_err`` pulse
@@ -576,16 +611,16 @@ Each unit is one module in ``rtl/spec_hist/``. Between units, signals are
 named ``source_destination_meaning_stage``: units ``map``, ``acc``, ``rep``
 (error report), ``ctrl``, ``cnt``, ``ro``, ``mem``, or ``all`` for several
 destinations; stages ``a`` (combinational in the acceptance or decision
-cycle), ``m``, ``c``, ``w`` (accumulation registers), ``r``, ``x`` (readout
-stages), ``q`` (state with no pipeline stage).
+cycle), ``m``, ``c``, ``w`` (accumulation registers), ``r``, ``x``, ``y``
+(readout stages), ``q`` (state with no pipeline stage).
 
 ==============  ================================================================
 unit            function
 ==============  ================================================================
 sh_pkg          constants, states, header layout, packed structs (``sh_types``)
 sh_bin_map      value to bin, underflow and overflow; register M
-sh_accum        stages D, C, W, H1, H2; Hsiao decode, increment, encode; hazard
-                unit
+sh_accum        stages D, C, W, H1, H2; read data register, Hsiao decode,
+                increment, encode; hazard unit
 sh_bank_ctrl    bank roles, swap, held swap and late flag, CLEAR, DRAIN, period
                 number (TMR); ``tmr_err``
 sh_period_cnt   per-bank period counters and the readout error counters
@@ -614,10 +649,10 @@ type                fields
 The TMR registers' structs are local to their units: ``ctrl_state_t`` in
 ``sh_bank_ctrl`` (``state`` of type ``sh_state_e``, ``acc_bank``,
 ``pending``, ``late``, ``ptr`` of ``BIN_W`` bits, ``period`` of 16) and
-``ro_state_t`` in ``sh_readout`` (``issue_idx``, ``rd_valid``, ``rd_idx``,
-``dec_valid``, ``dec_idx``, ``IDX_W`` bits each index, ``fifo_wr``,
-``fifo_rd``, 3 bits each), packed in that order, first field in the top
-bits.
+``ro_state_t`` in ``sh_readout`` (``issue_idx``, ``rd_valid``, ``rd_idx``
+for R, ``cap_valid``, ``cap_idx`` for X, ``dec_valid``, ``dec_idx`` for Y,
+``IDX_W`` bits each index, ``fifo_wr``, ``fifo_rd``, 3 bits each), packed in
+that order, first field in the top bits.
 
 In ``sh_pkg`` itself: ``hdr_counts_t`` (``live``, ``events``, ``underflow``,
 ``overflow``, ``saturated``: 32 each; ``acc_corr``, ``acc_uncorr``,
@@ -668,8 +703,8 @@ sh_period_cnt      ``map_all_token_m``         in     ``token_t``
                    ``ctrl_cnt_swap_a``         in     1
                    ``ctrl_cnt_live_q``         in     1
                    ``ctrl_cnt_hold_q``         in     1
-                   ``ro_cnt_err_x``            in     ``ro_err_t``      readout-path error of the word in X
-                   ``ro_cnt_clear_x``          in     1                 header word 7 formed
+                   ``ro_cnt_err_y``            in     ``ro_err_t``      readout-path error of the word in Y
+                   ``ro_cnt_clear_y``          in     1                 header word 7 formed
                    ``cnt_ro_counts_q``         out    ``hdr_counts_t``  the readout bank's set and the readout
                                                                         error counters
 sh_readout         ``ctrl_ro_active_q``        in     1
@@ -684,8 +719,8 @@ sh_readout         ``ctrl_ro_active_q``        in     1
                    ``out_last``
                    ``ro_mem_rd_r``             out    ``rd_cmd_t``      read of the bin word in R
                    ``ro_mem_wr_x``             out    ``wr_cmd_t``      read-and-clear write of the bin in X
-                   ``ro_cnt_err_x``            out    ``ro_err_t``
-                   ``ro_cnt_clear_x``          out    1
+                   ``ro_cnt_err_y``            out    ``ro_err_t``
+                   ``ro_cnt_clear_y``          out    1
                    ``ro_ctrl_done_x``          out    1
                    ``ro_ctrl_mismatch_q``      out    1
 sh_mem_port        ``acc_mem_rd_m``            in     ``rd_cmd_t``
@@ -727,8 +762,9 @@ must hold:
   the newest count of its bin plus one (or the maximum, or one).
 * **Readout length:** every readout is exactly ``HDR_WORDS + NUM_BINS``
   words, header word 0 first with ``HDR_MARK``, ``out_last`` on the last
-  word only; every bin word is followed in the same cycle as its decode by
-  the zero write to its address.
+  word only; the zero write to a bin's address is on the write pins in the
+  cycle its word is loaded from the read pins (X), and the word is decoded
+  in the next cycle (Y).
 * **Bank control:** one swap per ``period_end`` or pending; the period
   number steps by one per swap; ``in_ready`` low for exactly
   ``NUM_BINS + 1`` cycles after reset; no swap outside ACCUM.
@@ -798,11 +834,23 @@ an input and their address, enable and write data are outputs.
 ``clk`` has a maximum delay for setup and a minimum delay for hold:
 
 ======================  ===========  ==========  ==================================
-ports                   setup (max)  hold (min)  reason of the minimum
+ports                   setup (max)  hold (min)  reason
 ======================  ===========  ==========  ==================================
-every input, ``rst_n``  6 ns         0 ns        the drivers' minimum
-and the RAMs' read                               clock-to-output, not known
-data included                                    (neighbours and RAMs not named)
+every input but the     6 ns         0 ns        the drivers' minimum
+RAMs' read data,                                 clock-to-output, not known
+``rst_n`` included                               (neighbours not named)
+``mem0_rd_data``,       17.834 ns    10.339 ns   the macros drive their read data
+``mem1_rd_data``                                 after the falling edge of their
+                                                 clock: half the period plus the
+                                                 delay after that edge, the
+                                                 largest and the smallest of the
+                                                 kit's 1rw1r Liberty files
+                                                 (7.834 ns in
+                                                 ``sram_1rw1r_32_256_8`` at TT,
+                                                 1.8 V, 100 C, the only file at
+                                                 the slow corner's temperature;
+                                                 0.339 ns in the 1 kbyte
+                                                 32x256 macro's at 25 C)
 ``mem0_*`` and          6 ns         +0.052 ns   minus the SRAM macros' hold
 ``mem1_*`` enables,                              requirement, -0.052 ns
 addresses and write                              (``sram_1rw1r_32_256_8``; given at
@@ -815,9 +863,12 @@ every other output      6 ns         -0.901 ns   minus the largest hold requirem
                                                  corner)
 ======================  ===========  ==========  ==================================
 
-The flow repairs hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which
-covers the change from the estimated parasitics of the repair to the routed
-ones.
+With the read data at 17.834 ns, 2.166 ns of the period are left, less
+0.5 ns of setup uncertainty: in both paths the read data goes through the
+bank multiplexer straight into a register (stage C's raw word, the
+readout's X raw word) and is decoded in the next cycle. The flow repairs
+hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which covers the change
+from the estimated parasitics of the repair to the routed ones.
 
 One ``make pnr-spec_hist`` run at the default parameters:
 

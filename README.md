@@ -121,7 +121,7 @@ nibble_scrub, release 1.0:
 | sweep period between `sweep_done` pulses | 16,384 cycles (327.68 us at 50 MHz) | 16,384 cycles, all 4,096 addresses read once | `make test` (`test_full_sweep`) |
 | initialization, `init_req` to `init_done` | 16,384 cycles to within one frame (specification) | 16,384 cycles with the request in phase 1; `init_busy` 16,381 to 16,384 cycles by the request's phase | `make test` (`test_init_power_up`) |
 | single errors corrected, double errors detected, on the model | all | all (39 + 741 patterns at `DATA_W` 32; also 8, 16, 64) | `make test` (`tests/model/test_hsiao_model.py`) |
-| TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 10 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
+| TMR replicas after flattened synthesis | 3 replicas and 3 voters per protected register | 11 registers, every kept bit in 3 replicas, 3 voters each (one bit, constant at the defaults, removed from all 3) | `make elab` |
 | line and branch coverage of the RTL | 90 % each | lines 95.80 % (548 of 572 points), branches 98.11 % (259 of 264); the misses are `ns_tmr_reg`'s refresh arm where the enable is tied high (the address register's among them), `ns_pkg::hsiao_encode` (elaboration only) and the counters' saturation hold at `COUNT_W` 16, as the specification's test plan lists | `make coverage` |
 | cover points of the test plan | all hit | 69 of 69 hit | `make coverage` |
 | key control properties | proved | 8 properties, 34 SymbiYosys tasks, all PASS (unbounded, k-induction) | `make formal` |
