@@ -114,7 +114,10 @@ change shows at the outputs one cycle later at the earliest.
 state, so that they change exactly when the state does and have no logic
 after the voter: a majority of three flops that switch together switches
 once, so the outputs do not glitch and may drive the high-voltage interface
-and the controller's reset directly. ``seq_state``, ``repeat_count`` and the
+and the controller's reset directly. ``ctrl_rst_n``'s reset value is 0:
+it falls at once when ``rst_n`` is asserted, and rises only at a rising
+edge of ``clk`` (see Reset), so a controller whose reset pin it drives
+leaves reset at a clock edge. ``seq_state``, ``repeat_count`` and the
 cause outputs are voted register values (several bits, to be sampled with
 ``clk``).
 
@@ -144,7 +147,7 @@ port                 dir    width            meaning                            
 ``cause_clr``        in     1                clears the cause registers and the counter        \-
 ``hv_en``            out    1                detector high-voltage enable                      0
 ``readout_en``       out    1                readout enable                                    1
-``ctrl_rst_n``       out    1                readout controller reset, active low              1
+``ctrl_rst_n``       out    1                readout controller reset, active low              0
 ``warn``             out    1                warning, high in WARN                             0
 ``seq_state``        out    3                sequencer state (``state_e`` encoding)            ``RUN``
 ``repeat_count``     out    ``REPEAT_W``     fault episodes since the last good kick           0
@@ -531,8 +534,9 @@ with ``PRESCALE`` = 1), ``u_window.u_ticks_tmr``, ``u_window.u_key_tmr``,
 the replicas are ``replica_q[NUM_REP-1:0][WIDTH-1:0]``, writable from the
 simulator: replica i is bits ``i*WIDTH +: WIDTH``. ``seq_out_t`` (``wd_pkg``)
 is ``{hv_en, readout_en, ctrl_rst_n, warn}``, ``hv_en`` in bit 3;
-``SEQ_OUT_RESET`` is ``4'b0110``, the outputs of RUN with the high voltage
-off.
+``SEQ_OUT_RESET`` is ``4'b0100``: the outputs of RUN with the high voltage
+off, but the controller held in reset. The output decode starts from
+``SEQ_OUT_RUN``, ``4'b0110``, RUN's row with the high voltage off.
 
 **One upset.** A single replica flipped in any bit of any of these registers,
 in any state and cycle, changes no output in any cycle: the outputs use
@@ -553,11 +557,31 @@ Reset
 =====
 
 ``rst_n`` low sets at once every register to the reset value in the table
-above: state RUN, ``hv_en`` 0, ``readout_en`` 1, ``ctrl_rst_n`` 1, ``warn``
+above: state RUN, ``hv_en`` 0, ``readout_en`` 1, ``ctrl_rst_n`` 0, ``warn``
 0, expected key ``KEY_A``, counters, causes and flags 0. The first cycle with
 ``rst_n`` high is cycle 0 of a RUN segment; the watchdog's window and
 timeout count from it. High voltage is off after reset until a
 ``cmd_hv_on``.
+
+The readout controller is held in reset while safe_seq is: ``ctrl_rst_n``
+falls when ``rst_n`` is asserted, in any state and at any point of the
+cycle (it stays low if it was low, in ENTRY_RESET and LATCHED), and stays
+low through cycle 0. The output register loads RUN's row at the edge that
+ends cycle 0, so ``ctrl_rst_n`` rises at that rising edge of ``clk`` and
+is high from cycle 1: the controller leaves reset one cycle after safe_seq,
+at a clock edge, never between edges. The other three outputs take their
+reset values at the assertion of ``rst_n``: ``hv_en`` and ``warn`` 0,
+``readout_en`` 1 (reset keeps the readout on, as RUN does)::
+
+   clk          __/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__
+   rst_n        ~~~~~\_______________/~~~~~~~~~~~~~~~~
+   state        LATCHED RUN
+   cycle                               0     1     2
+   ctrl_rst_n   __________________________/~~~~~~~~~~~
+   readout_en   _____/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+(``rst_n`` asserted mid-cycle in LATCHED and released after a rising edge;
+cycle 0 ends with the edge at which ``ctrl_rst_n`` rises.)
 
 Units and interfaces
 ====================
@@ -668,10 +692,10 @@ take, each also a concurrent assertion run in Verilator:
 * **Readout after the ramp-down**: when ``readout_en`` falls, ``hv_en`` was
   low in each of the ``ramp_ticks * PRESCALE + 1`` cycles before (with
   ``ramp_ticks`` constant since the HV fell).
-* **Controller reset**: ``ctrl_rst_n`` is low exactly in ``ST_ENTRY_RESET``
-  and ``ST_LATCHED``; each low pulse that ends in SAFE lasts exactly
-  ``reset_ticks * PRESCALE + 1`` cycles (``reset_ticks`` constant through
-  it); in LATCHED it is always low.
+* **Controller reset**: ``ctrl_rst_n`` is low exactly in ``ST_ENTRY_RESET``,
+  in ``ST_LATCHED`` and in cycle 0 after reset; each low pulse that ends in
+  SAFE lasts exactly ``reset_ticks * PRESCALE + 1`` cycles (``reset_ticks``
+  constant through it); in LATCHED it is always low.
 * **SAFE is left only on a correct exit**: ``seq_state`` was ``ST_SAFE`` in
   the previous cycle and is not now implies ``cmd_exit`` and ``cmd_key ==
   EXIT_KEY`` in the previous cycle (and the state is ``ST_RUN``).
@@ -689,8 +713,9 @@ per cycle, holds at its maximum, goes to 0 or 1 after ``cause_clr``;
 bits fall only after ``cause_clr``; with ``TMR_CTRL`` = 1 no
 ``mismatch`` lasts two cycles without a new upset; the four registered
 outputs equal the output table's row of the voted state (and ``hv_on``) in
-every cycle. A state planted into all replicas breaks the last rule, and
-those above that name the state, in its own cycle only.
+every cycle but cycle 0 after reset, in which they hold the reset value
+(RUN's row with ``ctrl_rst_n`` 0). A state planted into all replicas breaks
+the last rule, and those above that name the state, in its own cycle only.
 
 Formal proofs
 =============
