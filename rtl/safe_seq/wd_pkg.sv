@@ -86,11 +86,22 @@ package wd_pkg;
     logic warn;
   } seq_out_t;
 
-  // Outputs of ST_RUN with the high voltage off: the reset value.
-  localparam seq_out_t SEQ_OUT_RESET = '{
+  // Outputs of ST_RUN with the high voltage off: the start of the decode.
+  localparam seq_out_t SEQ_OUT_RUN = '{
       hv_en: 1'b0,
       readout_en: 1'b1,
       ctrl_rst_n: 1'b1,
+      warn: 1'b0
+  };
+
+  // The reset value: RUN's outputs, but the controller held in reset. A
+  // reset of 1 would release the controller at the assertion of rst_n,
+  // between clock edges; from 0 it is released by the first edge that loads
+  // SEQ_OUT_RUN, the one ending cycle 0.
+  localparam seq_out_t SEQ_OUT_RESET = '{
+      hv_en: 1'b0,
+      readout_en: 1'b1,
+      ctrl_rst_n: 1'b0,
       warn: 1'b0
   };
 

@@ -298,7 +298,7 @@ module wd_seq
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    out_next = SEQ_OUT_RESET;
+    out_next = SEQ_OUT_RUN;
     case (state_next)
       ST_RUN: begin
         out_next.hv_en = hv_on_next;
