@@ -2,7 +2,10 @@
 the accumulation pipeline (M, D, C, W, H1, H2) with the hazard unit's nearest-match
 forwarding, the bank control states with the swap, the held swap and its late flag, the clear
 after reset, the per-bank period counters and the readout error counters, the readout's issue
-rule, read-and-clear and output FIFO, the error reports and the memory pins of both banks.
+rule, its stages R, X and Y, read-and-clear and output FIFO, the error reports and the memory
+pins of both banks. Read data goes undecoded into a register in both paths (stage C's raw word,
+the readout's X raw word) and is decoded in the next cycle, so that an upset planted into one
+of those registers can be mirrored here.
 
 The model keeps each bank as a dictionary of codewords (bin -> codeword, unknown until
 written), coded with the independent Hsiao model, so that upsets the bench puts into the SRAM
@@ -30,7 +33,7 @@ FWD_DEPTH = 3
 DRAIN_CYCLES = 4
 RO_FIFO_DEPTH = 4
 RO_FIFO_PTR_W = 3
-RO_LATENCY = 3
+RO_LATENCY = 4
 
 INIT, CLEAR, ACCUM, DRAIN, READOUT = 0, 1, 2, 3, 4
 STATE_NAMES = {INIT: "INIT", CLEAR: "CLEAR", ACCUM: "ACCUM", DRAIN: "DRAIN",
@@ -105,7 +108,22 @@ class Params:
 
     def ro_bits(self):
         """Bits per replica of the readout control's TMR register."""
-        return 3 * self.idx_w + 2 + 2 * RO_FIFO_PTR_W
+        return sum(width for _, width in self.ro_layout())
+
+    def ro_layout(self):
+        """Fields of ro_state_t and their widths, first field in the top bits."""
+        return [("issue_idx", self.idx_w), ("rd_valid", 1), ("rd_idx", self.idx_w),
+                ("cap_valid", 1), ("cap_idx", self.idx_w), ("dec_valid", 1),
+                ("dec_idx", self.idx_w), ("fifo_wr", RO_FIFO_PTR_W),
+                ("fifo_rd", RO_FIFO_PTR_W)]
+
+    def ro_fields(self):
+        """(lowest bit, width) of every field of the readout control register."""
+        fields, pos = {}, self.ro_bits()
+        for name, width in self.ro_layout():
+            pos -= width
+            fields[name] = (pos, width)
+        return fields
 
     def readout_cycles(self, stalls=0):
         """Cycles from the first out_valid to the last word taken, inclusive."""
@@ -141,7 +159,7 @@ class Token:
 class DStage:
     bank: int
     bin: int
-    raw: object              # the codeword read, or None if the word was never written
+    raw: object              # the word on the read pins in D, or None if never written
 
 
 @dataclass
@@ -149,8 +167,7 @@ class CStage:
     bank: int
     bin: int
     select: object           # "W", "H1", "H2" or None (the RAM word)
-    status: object           # decoder status of the RAM word (None: unknown word)
-    count: object            # corrected count of the RAM word
+    raw: object              # the raw word loaded from the read pins, undecoded
 
 
 @dataclass
@@ -172,7 +189,8 @@ class Result:
 @dataclass
 class RoStage:
     idx: int
-    raw: object = None       # for a bin word in X: the codeword read in R
+    raw: object = None       # a bin word's codeword: on the read data pins in X, in the raw
+                             # word register in Y
 
 
 def zero_counts():
@@ -223,6 +241,7 @@ class ShModel:
         self.ro_issue = 0
         self.ro_r = None
         self.ro_x = None
+        self.ro_y = None
         self.fifo = [None] * RO_FIFO_DEPTH
         self.fifo_wr = 0
         self.fifo_rd = 0
@@ -313,6 +332,18 @@ class ShModel:
         status, data, _ = hsiao.decode(raw, self.params.bin_count_w)
         return status, data, raw & self.params.count_max
 
+    def upset_c_raw(self, mask):
+        """An upset of stage C's raw word register in this cycle (bits of mask flipped)."""
+        if self.c_stage is None or self.c_stage.raw is None:
+            raise AssertionError("no raw word in stage C to upset")
+        self.c_stage.raw ^= mask
+
+    def upset_ro_raw(self, mask):
+        """An upset of the readout's X raw word register while its bin word is in Y."""
+        if self.ro_y is None or self.ro_y.raw is None:
+            raise AssertionError("no bin word in the readout's Y stage to upset")
+        self.ro_y.raw ^= mask
+
     def flip(self, bank, bin_index, mask):
         """An upset in the model's bank: stored bits flipped before this cycle's accesses, as
         the bench flips them in the SRAM model."""
@@ -366,7 +397,8 @@ class ShModel:
         ro_read = self._ro_read()
         ro_raw = self.banks[ro_read[0]].get(ro_read[1]) if ro_read is not None else None
 
-        # Stage D: decode and the hazard compare with C, W and H1; nearest match wins.
+        # Stage D: the read pins' word into C's raw word, undecoded; the hazard compare with C,
+        # W and H1, the nearest match winning.
         next_c = None
         if self.d_stage is not None:
             stage = self.d_stage
@@ -376,12 +408,9 @@ class ShModel:
                 if other is not None and (other.bank, other.bin) == (stage.bank, stage.bin):
                     select = name
                     break
-            status, count = None, None
-            if stage.raw is not None:
-                status, count, _ = self.decode(stage.raw)
-            next_c = CStage(stage.bank, stage.bin, select, status, count)
+            next_c = CStage(stage.bank, stage.bin, select, stage.raw)
 
-        # Stage C: base, increment with saturation or restart, into W.
+        # Stage C: decode of the raw word, base, increment with saturation or restart, into W.
         next_w, result = None, None
         if self.c_stage is not None:
             stage = self.c_stage
@@ -391,13 +420,13 @@ class ShModel:
                 base = source[stage.select].count
                 from_ram = False
             else:
-                if stage.status is None:
+                if stage.raw is None:
                     raise AssertionError(
                         f"bank {stage.bank} bin {stage.bin}: read from the RAM before the "
                         f"word was ever written (the clear after reset missed it)")
-                base = stage.count
+                status, base, _ = self.decode(stage.raw)
                 from_ram = True
-            if from_ram and stage.status == hsiao.UNCORRECTABLE:
+            if from_ram and status == hsiao.UNCORRECTABLE:
                 new_count = 1
                 result.uncorrectable = True
             elif base == prm.count_max:
@@ -407,7 +436,7 @@ class ShModel:
                 new_count = base + 1
             # A single error corrected from the RAM is reported whether or not the bin was
             # saturated; uncorrectable comes alone.
-            result.corrected = (from_ram and stage.status == hsiao.CORRECTED)
+            result.corrected = (from_ram and status == hsiao.CORRECTED)
             next_w = Written(stage.bank, stage.bin, new_count)
             happened["result"] = result
 
@@ -420,11 +449,12 @@ class ShModel:
         ro_err = None
         header7 = False
         done = False
-        next_issue, next_r, next_x = self.ro_issue, None, None
+        next_issue, next_r, next_x, next_y = self.ro_issue, None, None, None
         next_fifo_wr, next_fifo_rd = self.fifo_wr, self.fifo_rd
         if state == READOUT:
             words = prm.readout_words
-            in_flight = int(self.ro_r is not None) + int(self.ro_x is not None)
+            in_flight = sum(int(stage is not None) for stage in (self.ro_r, self.ro_x,
+                                                                 self.ro_y))
             issue = self.ro_issue < words and count - int(taken) + in_flight < RO_FIFO_DEPTH
             if issue:
                 next_r = RoStage(self.ro_issue)
@@ -432,16 +462,21 @@ class ShModel:
             if self.ro_r is not None:
                 next_x = RoStage(self.ro_r.idx, ro_raw)
             if self.ro_x is not None:
-                entry, ro_err, header7 = self._form_word(self.ro_x)
-                self.fifo[self.fifo_wr % RO_FIFO_DEPTH] = entry
-                next_fifo_wr = (self.fifo_wr + 1) % (1 << RO_FIFO_PTR_W)
+                next_y = RoStage(self.ro_x.idx, self.ro_x.raw)
             if taken:
                 word = self.fifo[self.fifo_rd % RO_FIFO_DEPTH]
                 happened["taken"] = word
                 next_fifo_rd = (self.fifo_rd + 1) % (1 << RO_FIFO_PTR_W)
                 done = bool(word[2])
+            if self.ro_y is not None:
+                # The issue rule keeps FIFO words plus words in flight within its depth.
+                if count - int(taken) >= RO_FIFO_DEPTH:
+                    raise AssertionError("readout FIFO full at a push: the issue rule broke")
+                entry, ro_err, header7 = self._form_word(self.ro_y)
+                self.fifo[self.fifo_wr % RO_FIFO_DEPTH] = entry
+                next_fifo_wr = (self.fifo_wr + 1) % (1 << RO_FIFO_PTR_W)
         else:
-            next_issue, next_r, next_x = 0, None, None
+            next_issue, next_r, next_x, next_y = 0, None, None, None
             next_fifo_wr = next_fifo_rd = 0
         if happened.get("taken") is not None and self.current_readout is not None:
             self.current_readout.append(happened["taken"])
@@ -552,7 +587,7 @@ class ShModel:
         self.h2_stage = self.h1_stage
         self.h1_stage = self.w_stage
         self.w_stage = next_w
-        self.ro_issue, self.ro_r, self.ro_x = next_issue, next_r, next_x
+        self.ro_issue, self.ro_r, self.ro_x, self.ro_y = next_issue, next_r, next_x, next_y
         self.fifo_wr, self.fifo_rd = next_fifo_wr, next_fifo_rd
         self.state = next_ctrl["state"]
         self.acc_bank = next_ctrl["acc_bank"]
@@ -566,7 +601,7 @@ class ShModel:
         self.counts[bank][name] = sat_add(self.counts[bank][name], COUNT_WIDTHS[name])
 
     def _form_word(self, stage):
-        """The FIFO entry (data, uncorr, last) of the word in X; its readout error; whether it
+        """The FIFO entry (data, uncorr, last) of the word in Y; its readout error; whether it
         is header word 7."""
         prm = self.params
         idx = stage.idx

@@ -11,7 +11,8 @@ import pytest
 from model import hsiao
 from spec_hist import sh_stim
 from spec_hist.sh_model import (ACCUM, CLEAR, DRAIN, DRAIN_CYCLES, HDR_MARK, HDR_WORDS, INIT,
-                                READOUT, RO_LATENCY, ShModel, Params, header_fields)
+                                READOUT, RO_FIFO_DEPTH, RO_LATENCY, ShModel, Params,
+                                header_fields)
 
 DEFAULT = Params()
 SMALL = Params(value_w=10, num_bins=40, bin_count_w=8, tmr_ctrl=0)
@@ -211,6 +212,9 @@ def test_swap_timeline_and_readout_time():
     assert valid[0] == swap + DRAIN_CYCLES + 1 + RO_LATENCY
     assert valid == list(range(valid[0], valid[0] + prm.readout_words))
     assert drv.cycle == swap + prm.swap_to_accum()
+    # The swap timeline's own figures: word w offered in n+9+w, ACCUM again in n+9+H+B.
+    assert RO_LATENCY == 4 and valid[0] == swap + 9
+    assert drv.cycle == swap + 9 + prm.readout_words
 
 
 def test_readout_back_pressure_adds_one_per_stall():
@@ -387,3 +391,208 @@ def test_single_error_in_saturated_bin():
     head = header_fields([w for w, _, _ in drv.model.readouts[0]])
     assert (head["saturated"], head["acc_corr"]) == (6, 1)
     assert drv.model.readouts[0][HDR_WORDS + 3][0] == 255
+
+
+def test_control_register_widths_and_layout():
+    """The TMR table: 32 bits of bank control and 53 of readout control at the defaults; the
+    readout control's fields in ro_state_t's order, the first in the top bits."""
+    assert DEFAULT.ctrl_bits() == 32 and DEFAULT.ro_bits() == 53
+    assert DEFAULT.idx_w == 11 and SMALL.idx_w == 6
+    assert SMALL.ro_bits() == 4 * 6 + 3 + 2 * 3
+    fields = DEFAULT.ro_fields()
+    assert fields == {"issue_idx": (42, 11), "rd_valid": (41, 1), "rd_idx": (30, 11),
+                      "cap_valid": (29, 1), "cap_idx": (18, 11), "dec_valid": (17, 1),
+                      "dec_idx": (6, 11), "fifo_wr": (3, 3), "fifo_rd": (0, 3)}
+
+
+def swap_now(drv):
+    """period_end in this ACCUM cycle; returns the swap cycle n."""
+    swap = drv.cycle
+    drv.period_end_at = {swap}
+    drv.run(1)
+    assert drv.model.state == DRAIN
+    return swap
+
+
+def test_readout_stages_on_the_pins():
+    """Without back-pressure a word is issued in every cycle from n+5: bin k is word H+k,
+    issued in n+5+H+k, read on the pins in c+1, its zero write on the write pins in c+2, its
+    readout error counted at the end of c+3, offered from c+4 = n+9+H+k."""
+    prm = SMALL
+    drv = Driver(prm, seed=21)
+    drv.until_accum()
+    drv.feed([1, 2, 2, 5])
+    drv.run(12)
+    drv.model.flip(0, 2, 1 << 3)
+    swap = swap_now(drv)
+    ro_corr = {}
+    while drv.model.state != ACCUM:
+        ro_corr[drv.cycle] = drv.model.ro_corr
+        drv.one()
+    for k in range(prm.num_bins):
+        issue = swap + 5 + HDR_WORDS + k
+        read, clear, offered = drv.trace[issue + 1], drv.trace[issue + 2], drv.trace[issue + 4]
+        assert (read["mem0_rd_en"], read["mem0_rd_addr"]) == (1, k)
+        assert (clear["mem0_wr_en"], clear["mem0_wr_addr"], clear["mem0_wr_data"]) == (1, k, 0)
+        assert offered["out_valid"] == 1
+        assert offered["out_data"] == {1: 1, 2: 2, 5: 1}.get(k, 0)
+        assert offered["out_last"] == int(k == prm.num_bins - 1)
+    # Bin 2's single error: counted at the end of its Y cycle, c+3.
+    counted = swap + 5 + HDR_WORDS + 2 + 3
+    assert ro_corr[counted] == 0 and ro_corr[counted + 1] == 1
+    assert not any(out["mem0_rd_en"] for out in drv.trace[swap + 1:swap + 5 + HDR_WORDS + 1])
+
+
+def test_readout_issue_rule_fills_the_fifo_exactly():
+    """out_ready low from the first READOUT cycle: the issue rule lets exactly RO_FIFO_DEPTH
+    words in (nothing issued waits for room), the first held on the output; with out_ready
+    high again a word is taken in every cycle, with no gap."""
+    prm = SMALL
+    drv = Driver(prm, seed=22)
+    drv.until_accum()
+    stall_until = {}
+    drv.ready = lambda cycle: int(cycle >= stall_until.get("end", 1 << 30))
+    swap = swap_now(drv)
+    drv.run(DRAIN_CYCLES + 20)
+    assert drv.model.state == READOUT
+    assert drv.model.ro_issue == RO_FIFO_DEPTH == 4 and drv.model.fifo_count() == 4
+    assert drv.trace[-1]["out_valid"] == 1 and drv.trace[-1]["out_data"] >> 24 == HDR_MARK
+    stall_until["end"] = drv.cycle
+    drv.until_accum()
+    valid = [index for index, out in enumerate(drv.trace) if out["out_valid"]]
+    taken = [cycle for cycle, _ in drv.taken]
+    assert valid[0] == swap + 9
+    assert taken == list(range(stall_until["end"], stall_until["end"] + prm.readout_words))
+    assert valid == list(range(valid[0], taken[-1] + 1))
+
+
+@pytest.mark.parametrize("pattern", ["every_other", "every_third", "bursts", "first_and_last"])
+def test_readout_back_pressure_patterns(pattern):
+    """Fixed out_ready patterns: out_valid never falls inside the readout and the readout takes
+    its words plus one cycle per stall."""
+    prm = SMALL
+    drv = Driver(prm, seed=23)
+    drv.until_accum()
+    drv.feed([3, 3, 7])
+    drv.run(10)
+    swap = swap_now(drv)
+    first = swap + 9
+    last = first + prm.readout_words - 1
+    rule = {"every_other": lambda c: (c - first) % 2,
+            "every_third": lambda c: int((c - first) % 3 != 0),
+            "bursts": lambda c: int((c - first) % 11 >= (c - first) % 7),
+            "first_and_last": lambda c: int(c not in (first, first + 1, last + 2))}[pattern]
+    drv.ready = lambda cycle: rule(cycle) if cycle >= first else 1
+    drv.until_accum()
+    valid = [index for index, out in enumerate(drv.trace) if out["out_valid"]]
+    stalls = sum(1 for index in valid if not drv.ready(index))
+    assert valid[0] == first and stalls > 0
+    assert valid == list(range(first, first + prm.readout_cycles(stalls)))
+    assert drv.cycle == swap + prm.swap_to_accum(stalls)
+    check_readouts_against_tally(drv)
+    words = [word for word, _, _ in drv.model.readouts[0]]
+    assert words[HDR_WORDS + 3] == 2 and words[HDR_WORDS + 7] == 1
+    assert all(out["out_data"] == out["out_uncorr"] == out["out_last"] == 0
+               for out in drv.trace if not out["out_valid"])
+
+
+def plant_in_c(drv, bin_index, mask):
+    """Runs until the token of bin_index is in stage C, then flips mask in its raw word;
+    returns the cycle of stage C."""
+    for _ in range(20):
+        stage = drv.model.c_stage
+        if stage is not None and stage.bin == bin_index:
+            drv.model.upset_c_raw(mask)
+            return drv.cycle
+        drv.one()
+    raise AssertionError(f"bin {bin_index} never reached stage C")
+
+
+def test_c_raw_word_single_upset_corrected():
+    """An upset of stage C's raw word is a single error that C's decoder corrects: reported in
+    the next cycle (t+4), counted in header word 6, the count right."""
+    prm = DEFAULT
+    for bit in (0, 11, prm.bin_count_w - 1, prm.bin_count_w, prm.code_w - 1):
+        drv = Driver(prm, seed=24)
+        drv.until_accum()
+        drv.feed([9, 9, 9])
+        drv.run(10)
+        drv.feed([9])
+        stage_c = plant_in_c(drv, 9, 1 << bit)
+        drv.run(6)
+        pulses = [index for index, out in enumerate(drv.trace) if out["corr_pulse"]]
+        assert pulses == [stage_c + 1]
+        assert (drv.trace[stage_c + 1]["err_bank"], drv.trace[stage_c + 1]["err_bin"]) == (0, 9)
+        drv.flush()
+        words = [word for word, _, _ in drv.model.readouts[0]]
+        assert words[HDR_WORDS + 9] == 4
+        assert (header_fields(words)["acc_corr"], header_fields(words)["acc_uncorr"]) == (1, 0)
+
+
+def test_c_raw_word_upset_on_a_single_error_restarts():
+    """With a single error already in the RAM word, an upset of another bit of C's raw word
+    makes a double error: the bin restarts at one, reported uncorrectable."""
+    drv = Driver(DEFAULT, seed=25)
+    drv.until_accum()
+    drv.feed([9] * 5)
+    drv.run(12)
+    drv.model.flip(0, 9, 1 << 2)
+    drv.feed([9])
+    stage_c = plant_in_c(drv, 9, 1 << 17)
+    drv.run(6)
+    assert [i for i, out in enumerate(drv.trace) if out["uncorr_pulse"]] == [stage_c + 1]
+    assert not any(out["corr_pulse"] for out in drv.trace)
+    drv.flush()
+    words = [word for word, _, _ in drv.model.readouts[0]]
+    assert words[HDR_WORDS + 9] == 1 and header_fields(words)["acc_uncorr"] == 1
+
+
+def test_c_raw_word_upset_ignored_when_forwarding():
+    """A token that forwards ignores C's raw word: an upset there changes nothing."""
+    drv = Driver(DEFAULT, seed=26)
+    drv.until_accum()
+    drv.feed([9, 9])
+    drv.one()
+    drv.one()
+    plant_in_c(drv, 9, 1 << 3)           # the first token, from the RAM: corrected
+    drv.one()
+    assert drv.model.c_stage.bin == 9 and drv.model.c_stage.select == "W"
+    drv.model.upset_c_raw(0b11)          # the second token forwards from W
+    drv.run(6)
+    assert sum(out["corr_pulse"] for out in drv.trace) == 1
+    assert not any(out["uncorr_pulse"] for out in drv.trace)
+    drv.flush()
+    words = [word for word, _, _ in drv.model.readouts[0]]
+    assert words[HDR_WORDS + 9] == 2 and header_fields(words)["acc_corr"] == 1
+
+
+def test_ro_raw_word_upset():
+    """An upset of the readout's X raw word while its bin word is in Y: a single error that Y
+    corrects (the word right, counted in the next header); on a word that already holds a
+    single error, the word flagged uncorrectable (and counted so)."""
+    prm = SMALL
+    drv = Driver(prm, seed=27)
+    drv.until_accum()
+    drv.feed([2] * 6 + [3] * 4)
+    drv.run(16)
+    drv.model.flip(0, 3, 1 << 0)
+    swap_now(drv)
+    planted = []
+    while drv.model.state != ACCUM:
+        stage = drv.model.ro_y
+        if stage is not None and stage.idx in (HDR_WORDS + 2, HDR_WORDS + 3):
+            drv.model.upset_ro_raw(1 << 6)
+            planted.append(stage.idx)
+        drv.one()
+    assert planted == [HDR_WORDS + 2, HDR_WORDS + 3]
+    first = drv.model.readouts[0]
+    # The flag and out_last are 0 while out_valid is low (Ports).
+    assert all(out["out_uncorr"] == out["out_last"] == 0 for out in drv.trace
+               if not out["out_valid"])
+    assert sum(out["out_uncorr"] for out in drv.trace) >= 1
+    assert first[HDR_WORDS + 2] == (6, 0, 0)
+    assert first[HDR_WORDS + 3] == ((4 ^ 1 ^ 1 << 6) & 0xFF, 1, 0)
+    swap_now(drv)
+    drv.until_accum()
+    second = header_fields([word for word, _, _ in drv.model.readouts[1]])
+    assert (second["ro_corr"], second["ro_uncorr"]) == (1, 1)
