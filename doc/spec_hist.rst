@@ -465,7 +465,7 @@ and passes three stages:
           +---------+ +--------------+ +------------------+ +-------------------+
           | issue   | | R            | | X                | | Y                 |
           | index   |-| bin word:    |-| bin word:        |-| header word formed|--> out_valid,
-          | steps   | | read pins of | | rd_data into X's | | from the counters,| out_data ...
+          | steps   | | read pins of | | rd_data into Y's | | from the counters,| out_data ...
           |         | | the readout  | | raw word; zero   | | or bin word       |
           |         | | bank         | | codeword on the  | | decoded; readout  |
           |         | |              | | write pins (read-| | errors counted;   |
@@ -473,7 +473,7 @@ and passes three stages:
           +---------+ +--------------+ +------------------+ +-------------------+
 
 * **R** (cycle c+1): a bin word's read is on the readout bank's read pins.
-* **X** (cycle c+2): the word on ``rd_data`` is loaded into X's raw word
+* **X** (cycle c+2): the word on ``rd_data`` is loaded into Y's raw word
   register at the end of the cycle, undecoded; the bin's
   **read-and-clear** write, the zero codeword at that address, is on the
   bank's write pins in the same cycle.
@@ -569,7 +569,7 @@ W valid, bank, bin             one write lost or to the wrong word
 H1, H2                         a wrong count only if a token forwards from it
 period counters                one header field wrong (by the flipped bit's weight)
 readout error counters         header word 7 wrong
-readout X raw word             a single error that Y's decoder corrects (counted in the next
+readout Y raw word             a single error that Y's decoder corrects (counted in the next
                                header, the word right); with an error already in the word, the
                                word flagged uncorrectable
 readout FIFO storage           one output word, flag or ``out_last`` wrong
@@ -866,7 +866,7 @@ every other output      6 ns         -0.901 ns   minus the largest hold requirem
 With the read data at 17.834 ns, 2.166 ns of the period are left, less
 0.5 ns of setup uncertainty: in both paths the read data goes through the
 bank multiplexer straight into a register (stage C's raw word, the
-readout's X raw word) and is decoded in the next cycle. The flow repairs
+readout's Y raw word) and is decoded in the next cycle. The flow repairs
 hold to a margin of 0.1 ns (``HOLD_SLACK_MARGIN``), which covers the change
 from the estimated parasitics of the repair to the routed ones.
 
