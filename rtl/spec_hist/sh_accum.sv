@@ -1,8 +1,8 @@
-// Accumulation pipeline of the accumulating bank: read the bin (M), decode and
-// correct the word on the read pins (D), increment with saturation or restart
-// and encode (C), write (W), then keep the last writes (H1, H2). The hazard
-// unit compares every token in D with the writes ahead of it and forwards the
-// nearest, so one event per cycle is taken for any bin sequence.
+// Accumulation pipeline of the accumulating bank: read the bin (M), load the
+// word on the read pins (D), decode and correct it, increment with saturation
+// or restart and encode (C), write (W), then keep the last writes (H1, H2).
+// The hazard unit compares every token in D with the writes ahead of it and
+// forwards the nearest, so one event per cycle is taken for any bin sequence.
 module sh_accum
   import ns_pkg::*;
   import sh_pkg::*;
@@ -59,28 +59,26 @@ module sh_accum
   logic        bank_d;
   bin_t        bin_d;
   codeword_t   rd_word_d;
-  check_t      check_recomputed_d;
-  check_t      syndrome_d;
-  /* verilator lint_off UNUSEDSIGNAL */  // the flip vector is already applied in the corrected word
-  codeword_t   flip_d;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // the corrected check bits: the count is encoded again after C
-  codeword_t   corrected_d;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // clean is the absence of the other two
-  ecc_status_t status_d;
-  /* verilator lint_on UNUSEDSIGNAL */
   fwd_sel_t    match_d;
   fwd_sel_t    sel_d;
 
-  // Stage C: base count chosen, incremented, encoded.
+  // Stage C: the word decoded, base count chosen, incremented, encoded.
   logic        valid_c;
   logic        bank_c;
   bin_t        bin_c;
   fwd_sel_t    sel_c;
-  count_t      ram_count_c;
-  logic        corr_flag_c;
-  logic        uncorr_flag_c;
+  codeword_t   raw_word_c;
+  check_t      check_recomputed_c;
+  check_t      syndrome_c;
+  /* verilator lint_off UNUSEDSIGNAL */  // the flip vector is already applied in the corrected word
+  codeword_t   flip_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the corrected check bits: the count is encoded again
+  codeword_t   decoded_word_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // clean is the absence of the other two
+  ecc_status_t status_c;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        from_ram_c;
   count_t      base_c;
   logic        uncorrectable_c;
@@ -131,32 +129,12 @@ module sh_accum
     end
   end
 
-  // Stage D: the word of the token's bank, its syndrome and correction.
+  // Stage D: the word of the token's bank. The macros drive their read data
+  // late in the cycle, after the falling edge of their clock, so it goes
+  // through nothing but this multiplexer into C's raw word register.
   always_comb begin
     rd_word_d = bank_d ? mem1_rd_data : mem0_rd_data;
   end
-
-  // Its own process: it reads the encoder's output, which reads rd_word_d.
-  always_comb begin
-    syndrome_d = check_recomputed_d ^ rd_word_d[CODE_W-1:BIN_COUNT_W];
-  end
-
-  ns_hsiao_enc #(
-      .DATA_W(BIN_COUNT_W)
-  ) u_check_d (
-      .data_in  (rd_word_d[BIN_COUNT_W-1:0]),
-      .check_out(check_recomputed_d)
-  );
-
-  ns_hsiao_dec #(
-      .DATA_W(BIN_COUNT_W)
-  ) u_decode_d (
-      .codeword_in (rd_word_d),
-      .syndrome_in (syndrome_d),
-      .flip_out    (flip_d),
-      .codeword_out(corrected_d),
-      .status_out  (status_d)
-  );
 
   // Hazard unit. The tokens now in C, W and H1 are in W, H1 and H2 when
   // this token is in C; their writes are newer than the RAM word it read
@@ -177,17 +155,44 @@ module sh_accum
 
   always_ff @(posedge clk) begin
     if (valid_d) begin
-      bank_c        <= bank_d;
-      bin_c         <= bin_d;
-      sel_c         <= sel_d;
-      ram_count_c   <= corrected_d[BIN_COUNT_W-1:0];
-      corr_flag_c   <= status_d.corrected;
-      uncorr_flag_c <= status_d.uncorrectable;
+      bank_c <= bank_d;
+      bin_c  <= bin_d;
+      sel_c  <= sel_d;
     end
   end
 
-  // Stage C. A forwarded base ignores the RAM word, errors included: that
-  // word is stale and the forwarding write replaces it.
+  // Loaded in every cycle, read only with a valid token: an enable would put
+  // its multiplexer and the larger setup time of an enable flop on the read
+  // data's short path.
+  always_ff @(posedge clk) begin
+    raw_word_c <= rd_word_d;
+  end
+
+  // Stage C: the RAM word's syndrome and correction.
+  // Its own process: it reads the encoder's output, which reads raw_word_c.
+  always_comb begin
+    syndrome_c = check_recomputed_c ^ raw_word_c[CODE_W-1:BIN_COUNT_W];
+  end
+
+  ns_hsiao_enc #(
+      .DATA_W(BIN_COUNT_W)
+  ) u_check_c (
+      .data_in  (raw_word_c[BIN_COUNT_W-1:0]),
+      .check_out(check_recomputed_c)
+  );
+
+  ns_hsiao_dec #(
+      .DATA_W(BIN_COUNT_W)
+  ) u_decode_c (
+      .codeword_in (raw_word_c),
+      .syndrome_in (syndrome_c),
+      .flip_out    (flip_c),
+      .codeword_out(decoded_word_c),
+      .status_out  (status_c)
+  );
+
+  // A forwarded base ignores the RAM word, errors included: that word is
+  // stale and the forwarding write replaces it.
   always_comb begin
     from_ram_c = (sel_c == '0);
     if (sel_c[FWD_W]) begin
@@ -197,10 +202,10 @@ module sh_accum
     end else if (sel_c[FWD_H2]) begin
       base_c = count_h2;
     end else begin
-      base_c = ram_count_c;
+      base_c = decoded_word_c[BIN_COUNT_W-1:0];
     end
-    uncorrectable_c = from_ram_c && uncorr_flag_c;
-    corrected_c     = from_ram_c && corr_flag_c;
+    uncorrectable_c = from_ram_c && status_c.uncorrectable;
+    corrected_c     = from_ram_c && status_c.corrected;
     saturated_c     = !uncorrectable_c && (base_c == COUNT_MAX);
     if (uncorrectable_c) begin
       new_count_c = COUNT_RESTART;

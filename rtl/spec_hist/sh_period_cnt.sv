@@ -19,8 +19,8 @@ module sh_period_cnt
     input  logic                                          ctrl_cnt_swap_a,
     input  logic                                          ctrl_cnt_live_q,
     input  logic                                          ctrl_cnt_hold_q,
-    input  ro_err_t                                       ro_cnt_err_x,
-    input  logic                                          ro_cnt_clear_x,
+    input  ro_err_t                                       ro_cnt_err_y,
+    input  logic                                          ro_cnt_clear_y,
     output hdr_counts_t                                   cnt_ro_counts_q
 );
 
@@ -98,12 +98,12 @@ module sh_period_cnt
   // Readout errors: cleared when header word 7 has shown the previous
   // readout's, then counted over this readout's bins.
   always_comb begin
-    if (ctrl_cnt_hold_q || ro_cnt_clear_x) begin
+    if (ctrl_cnt_hold_q || ro_cnt_clear_y) begin
       ro_corr_next   = '0;
       ro_uncorr_next = '0;
     end else begin
-      ro_corr_next   = step_narrow(ro_corr_q, ro_cnt_err_x.corrected);
-      ro_uncorr_next = step_narrow(ro_uncorr_q, ro_cnt_err_x.uncorrectable);
+      ro_corr_next   = step_narrow(ro_corr_q, ro_cnt_err_y.corrected);
+      ro_uncorr_next = step_narrow(ro_uncorr_q, ro_cnt_err_y.uncorrectable);
     end
   end
 

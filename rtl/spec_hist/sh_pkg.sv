@@ -38,7 +38,7 @@ package sh_pkg;
   // readout starts only after it.
   localparam int unsigned DRAIN_CYCLES = ACC_DEPTH;
 
-  // Readout: issue, read stage R, decode stage X, FIFO, then the output.
+  // Readout: issue, read stage R, load stage X, decode stage Y, FIFO, then the output.
   localparam int unsigned RO_FIFO_DEPTH = 4;
   localparam int unsigned RO_FIFO_PTR_W = 3;
 

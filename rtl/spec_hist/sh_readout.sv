@@ -1,8 +1,9 @@
 // Readout of the finished bank: the header words from the period counters,
-// then every bin, read (stage R), decoded and written back to zero (stage X),
-// through a four-entry FIFO onto a valid/ready stream. A word is issued only
-// when the FIFO will have room for it, so back-pressure never loses one. The
-// issue index, stage tags and FIFO pointers are one TMR register.
+// then every bin, read (stage R), loaded from the read pins and written back
+// to zero (X), decoded (Y), through a four-entry FIFO onto a valid/ready
+// stream. A word is issued only when the FIFO will have room for it, so
+// back-pressure never loses one. The issue index, stage tags and FIFO
+// pointers are one TMR register.
 module sh_readout
   import ns_pkg::*;
   import sh_pkg::*;
@@ -32,18 +33,20 @@ module sh_readout
     output logic                                                     out_last,
     output sh_types#(NUM_BINS, BIN_COUNT_W)::rd_cmd_t                ro_mem_rd_r,
     output sh_types#(NUM_BINS, BIN_COUNT_W)::wr_cmd_t                ro_mem_wr_x,
-    output ro_err_t                                                  ro_cnt_err_x,
-    output logic                                                     ro_cnt_clear_x,
+    output ro_err_t                                                  ro_cnt_err_y,
+    output logic                                                     ro_cnt_clear_y,
     output logic                                                     ro_ctrl_done_x,
     output logic                                                     ro_ctrl_mismatch_q
 );
 
   // Readout control, held in TMR: the next word to issue, the words in the
-  // read and decode stages, the FIFO pointers.
+  // read, load and decode stages, the FIFO pointers.
   typedef struct packed {
     logic [index_width(NUM_BINS)-1:0] issue_idx;
     logic                             rd_valid;
     logic [index_width(NUM_BINS)-1:0] rd_idx;
+    logic                             cap_valid;
+    logic [index_width(NUM_BINS)-1:0] cap_idx;
     logic                             dec_valid;
     logic [index_width(NUM_BINS)-1:0] dec_idx;
     logic [RO_FIFO_PTR_W-1:0]         fifo_wr;
@@ -87,6 +90,8 @@ module sh_readout
   logic                            pop;
   logic                            rd_word;
   logic                            rd_bin;
+  logic                            cap_word;
+  logic                            cap_bin;
   logic                            dec_word;
   logic                            dec_bin;
   occupancy_t                      occupancy;
@@ -95,18 +100,19 @@ module sh_readout
   logic                            all_issued;
 
   codeword_t                       rd_word_x;
-  check_t                          check_recomputed_x;
-  check_t                          syndrome_x;
+  codeword_t                       raw_word_y;
+  check_t                          check_recomputed_y;
+  check_t                          syndrome_y;
   /* verilator lint_off UNUSEDSIGNAL */  // the flip vector is already applied in the corrected word
-  codeword_t                       flip_x;
+  codeword_t                       flip_y;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // a bin word carries the count only; clean is the absence of the other two
-  codeword_t                       corrected_x;
-  ecc_status_t                     status_x;
+  codeword_t                       corrected_y;
+  ecc_status_t                     status_y;
   /* verilator lint_on UNUSEDSIGNAL */
   hdr_id_t                         id_word;
-  logic        [       WORD_W-1:0] header_word_x;
-  ro_word_t                        word_x;
+  logic        [       WORD_W-1:0] header_word_y;
+  ro_word_t                        word_y;
 
   ro_word_t    [RO_FIFO_DEPTH-1:0] fifo_mem;
   ro_word_t                        head_word;
@@ -131,17 +137,19 @@ module sh_readout
     pop        = head_valid && out_ready;
     rd_word    = ro_q.rd_valid && (ro_q.rd_idx < TOTAL_WORDS);
     rd_bin     = rd_word && (ro_q.rd_idx >= FIRST_BIN);
+    cap_word   = ro_q.cap_valid && (ro_q.cap_idx < TOTAL_WORDS);
+    cap_bin    = cap_word && (ro_q.cap_idx >= FIRST_BIN);
     dec_word   = ro_q.dec_valid && (ro_q.dec_idx < TOTAL_WORDS);
     dec_bin    = dec_word && (ro_q.dec_idx >= FIRST_BIN);
     all_issued = (ro_q.issue_idx >= TOTAL_WORDS);
     push       = dec_word && !fifo_bad;
   end
 
-  // Issue only if the FIFO has room for this word once the words in R and X
-  // have arrived, counting the word taken in this cycle.
+  // Issue only if the FIFO has room for this word once the words in R, X
+  // and Y have arrived, counting the word taken in this cycle.
   always_comb begin
     occupancy = occupancy_t'(fifo_count) - occupancy_t'(pop) + occupancy_t'(rd_word) +
-                occupancy_t'(dec_word);
+                occupancy_t'(cap_word) + occupancy_t'(dec_word);
     issue = ctrl_ro_active_q && !all_issued && !fifo_bad && (occupancy < FIFO_DEPTH_WIDE);
   end
 
@@ -150,8 +158,10 @@ module sh_readout
     ro_next.issue_idx = ro_q.issue_idx + IDX_W'(issue);
     ro_next.rd_valid  = issue;
     ro_next.rd_idx    = ro_q.issue_idx;
-    ro_next.dec_valid = rd_word;
-    ro_next.dec_idx   = ro_q.rd_idx;
+    ro_next.cap_valid = rd_word;
+    ro_next.cap_idx   = ro_q.rd_idx;
+    ro_next.dec_valid = cap_word;
+    ro_next.dec_idx   = ro_q.cap_idx;
     ro_next.fifo_wr   = ro_q.fifo_wr + RO_FIFO_PTR_W'(push);
     ro_next.fifo_rd   = fifo_bad ? ro_q.fifo_wr : ro_q.fifo_rd + RO_FIFO_PTR_W'(pop);
     if (!ctrl_ro_active_q) begin
@@ -185,31 +195,48 @@ module sh_readout
     ro_mem_rd_r.addr = BIN_W'(ro_q.rd_idx - FIRST_BIN);
   end
 
-  // Stage X: the bin word on the read pins, decoded, and its clear.
+  // Stage X: the bin word on the read pins and its clear. The macros drive
+  // their read data late in the cycle, after the falling edge of their clock,
+  // so it goes through nothing but the bank multiplexer into Y's raw word.
   always_comb begin
     rd_word_x = ctrl_ro_bank_q ? mem1_rd_data : mem0_rd_data;
   end
 
-  // Its own process: it reads the encoder's output, which reads rd_word_x.
   always_comb begin
-    syndrome_x = check_recomputed_x ^ rd_word_x[CODE_W-1:BIN_COUNT_W];
+    ro_mem_wr_x.en       = cap_bin;
+    ro_mem_wr_x.bank     = ctrl_ro_bank_q;
+    ro_mem_wr_x.addr     = BIN_W'(ro_q.cap_idx - FIRST_BIN);
+    ro_mem_wr_x.codeword = '0;
+  end
+
+  // Data, loaded in every cycle and read only with a bin word in Y: an
+  // enable would put its multiplexer and the larger setup time of an enable
+  // flop on the read data's short path.
+  always_ff @(posedge clk) begin
+    raw_word_y <= rd_word_x;
+  end
+
+  // Stage Y: the bin word decoded, or the header word formed.
+  // Its own process: it reads the encoder's output, which reads raw_word_y.
+  always_comb begin
+    syndrome_y = check_recomputed_y ^ raw_word_y[CODE_W-1:BIN_COUNT_W];
   end
 
   ns_hsiao_enc #(
       .DATA_W(BIN_COUNT_W)
-  ) u_check_x (
-      .data_in  (rd_word_x[BIN_COUNT_W-1:0]),
-      .check_out(check_recomputed_x)
+  ) u_check_y (
+      .data_in  (raw_word_y[BIN_COUNT_W-1:0]),
+      .check_out(check_recomputed_y)
   );
 
   ns_hsiao_dec #(
       .DATA_W(BIN_COUNT_W)
-  ) u_decode_x (
-      .codeword_in (rd_word_x),
-      .syndrome_in (syndrome_x),
-      .flip_out    (flip_x),
-      .codeword_out(corrected_x),
-      .status_out  (status_x)
+  ) u_decode_y (
+      .codeword_in (raw_word_y),
+      .syndrome_in (syndrome_y),
+      .flip_out    (flip_y),
+      .codeword_out(corrected_y),
+      .status_out  (status_y)
   );
 
   always_comb begin
@@ -218,48 +245,44 @@ module sh_readout
     id_word.late   = ctrl_ro_late_q;
     id_word.period = ctrl_ro_period_q;
     unique case (ro_q.dec_idx)
-      IDX_W'(HDR_ID): header_word_x = id_word;
-      IDX_W'(HDR_LIVE): header_word_x = cnt_ro_counts_q.live;
-      IDX_W'(HDR_EVENTS): header_word_x = cnt_ro_counts_q.events;
-      IDX_W'(HDR_UNDERFLOW): header_word_x = cnt_ro_counts_q.underflow;
-      IDX_W'(HDR_OVERFLOW): header_word_x = cnt_ro_counts_q.overflow;
-      IDX_W'(HDR_SATURATED): header_word_x = cnt_ro_counts_q.saturated;
+      IDX_W'(HDR_ID): header_word_y = id_word;
+      IDX_W'(HDR_LIVE): header_word_y = cnt_ro_counts_q.live;
+      IDX_W'(HDR_EVENTS): header_word_y = cnt_ro_counts_q.events;
+      IDX_W'(HDR_UNDERFLOW): header_word_y = cnt_ro_counts_q.underflow;
+      IDX_W'(HDR_OVERFLOW): header_word_y = cnt_ro_counts_q.overflow;
+      IDX_W'(HDR_SATURATED): header_word_y = cnt_ro_counts_q.saturated;
       IDX_W'(HDR_ACC_ERRORS):
-      header_word_x = {cnt_ro_counts_q.acc_corr, cnt_ro_counts_q.acc_uncorr};
-      IDX_W'(HDR_RO_ERRORS): header_word_x = {cnt_ro_counts_q.ro_corr, cnt_ro_counts_q.ro_uncorr};
-      default: header_word_x = '0;
+      header_word_y = {cnt_ro_counts_q.acc_corr, cnt_ro_counts_q.acc_uncorr};
+      IDX_W'(HDR_RO_ERRORS): header_word_y = {cnt_ro_counts_q.ro_corr, cnt_ro_counts_q.ro_uncorr};
+      default: header_word_y = '0;
     endcase
   end
 
   // A double error goes out as read, flagged; a single one corrected.
   always_comb begin
-    word_x.last = (ro_q.dec_idx == LAST_WORD);
+    word_y.last = (ro_q.dec_idx == LAST_WORD);
     if (!dec_bin) begin
-      word_x.data   = header_word_x;
-      word_x.uncorr = 1'b0;
-    end else if (status_x.uncorrectable) begin
-      word_x.data   = WORD_W'(rd_word_x[BIN_COUNT_W-1:0]);
-      word_x.uncorr = 1'b1;
+      word_y.data   = header_word_y;
+      word_y.uncorr = 1'b0;
+    end else if (status_y.uncorrectable) begin
+      word_y.data   = WORD_W'(raw_word_y[BIN_COUNT_W-1:0]);
+      word_y.uncorr = 1'b1;
     end else begin
-      word_x.data   = WORD_W'(corrected_x[BIN_COUNT_W-1:0]);
-      word_x.uncorr = 1'b0;
+      word_y.data   = WORD_W'(corrected_y[BIN_COUNT_W-1:0]);
+      word_y.uncorr = 1'b0;
     end
   end
 
   always_comb begin
-    ro_mem_wr_x.en             = dec_bin;
-    ro_mem_wr_x.bank           = ctrl_ro_bank_q;
-    ro_mem_wr_x.addr           = BIN_W'(ro_q.dec_idx - FIRST_BIN);
-    ro_mem_wr_x.codeword       = '0;
-    ro_cnt_err_x.corrected     = dec_bin && status_x.corrected;
-    ro_cnt_err_x.uncorrectable = dec_bin && status_x.uncorrectable;
-    ro_cnt_clear_x             = dec_word && (ro_q.dec_idx == RO_ERRORS_WORD);
+    ro_cnt_err_y.corrected     = dec_bin && status_y.corrected;
+    ro_cnt_err_y.uncorrectable = dec_bin && status_y.uncorrectable;
+    ro_cnt_clear_y             = dec_word && (ro_q.dec_idx == RO_ERRORS_WORD);
   end
 
   // FIFO storage: data, written only with a word and read only while valid.
   always_ff @(posedge clk) begin
     if (push) begin
-      fifo_mem[ro_q.fifo_wr[RO_FIFO_PTR_W-2:0]] <= word_x;
+      fifo_mem[ro_q.fifo_wr[RO_FIFO_PTR_W-2:0]] <= word_y;
     end
   end
 
@@ -280,7 +303,7 @@ module sh_readout
   // Done in the cycle the last word is taken, or at once if nothing is left
   // (only after an upset dropped a word).
   always_comb begin
-    ro_ctrl_done_x = ctrl_ro_active_q && all_issued && !rd_word && !dec_word &&
+    ro_ctrl_done_x = ctrl_ro_active_q && all_issued && !rd_word && !cap_word && !dec_word &&
                      ((fifo_count == '0) || ((fifo_count == RO_FIFO_PTR_W'(1)) && pop));
     ro_ctrl_mismatch_q = ro_mismatch;
   end

@@ -84,8 +84,8 @@ module spec_hist
   hdr_counts_t                cnt_ro_counts_q;
   rd_cmd_t                    ro_mem_rd_r;
   wr_cmd_t                    ro_mem_wr_x;
-  ro_err_t                    ro_cnt_err_x;
-  logic                       ro_cnt_clear_x;
+  ro_err_t                    ro_cnt_err_y;
+  logic                       ro_cnt_clear_y;
   logic                       ro_ctrl_done_x;
   logic                       ro_ctrl_mismatch_q;
 
@@ -168,8 +168,8 @@ module spec_hist
       .ctrl_cnt_swap_a (ctrl_cnt_swap_a),
       .ctrl_cnt_live_q (ctrl_cnt_live_q),
       .ctrl_cnt_hold_q (ctrl_cnt_hold_q),
-      .ro_cnt_err_x    (ro_cnt_err_x),
-      .ro_cnt_clear_x  (ro_cnt_clear_x),
+      .ro_cnt_err_y    (ro_cnt_err_y),
+      .ro_cnt_clear_y  (ro_cnt_clear_y),
       .cnt_ro_counts_q (cnt_ro_counts_q)
   );
 
@@ -194,8 +194,8 @@ module spec_hist
       .out_last          (out_last),
       .ro_mem_rd_r       (ro_mem_rd_r),
       .ro_mem_wr_x       (ro_mem_wr_x),
-      .ro_cnt_err_x      (ro_cnt_err_x),
-      .ro_cnt_clear_x    (ro_cnt_clear_x),
+      .ro_cnt_err_y      (ro_cnt_err_y),
+      .ro_cnt_clear_y    (ro_cnt_clear_y),
       .ro_ctrl_done_x    (ro_ctrl_done_x),
       .ro_ctrl_mismatch_q(ro_ctrl_mismatch_q)
   );

@@ -14,7 +14,7 @@ module sh_ctrl_chk
     localparam int unsigned BIN_W       = bin_width(NUM_BINS),
     localparam int unsigned IDX_W       = index_width(NUM_BINS),
     localparam int unsigned CTRL_W      = 3 + 3 + BIN_W + PERIOD_W,
-    localparam int unsigned RO_W        = 3 * IDX_W + 2 + 2 * RO_FIFO_PTR_W
+    localparam int unsigned RO_W        = 4 * IDX_W + 3 + 2 * RO_FIFO_PTR_W
 ) (
     input logic                                                                    clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset

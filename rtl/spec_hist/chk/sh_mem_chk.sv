@@ -25,7 +25,7 @@ module sh_mem_chk
     input sh_types#(NUM_BINS, BIN_COUNT_W)::clear_cmd_t               ctrl_mem_clear_q,
     input sh_types#(NUM_BINS, BIN_COUNT_W)::rd_cmd_t                  ro_mem_rd_r,
     input sh_types#(NUM_BINS, BIN_COUNT_W)::wr_cmd_t                  ro_mem_wr_x,
-    input ro_err_t                                                    ro_cnt_err_x,
+    input ro_err_t                                                    ro_cnt_err_y,
     input logic                                                       ctrl_ro_active_q,
     input logic                                                       ctrl_ro_bank_q,
     input logic                                                       ctrl_all_bank_q,
@@ -393,10 +393,10 @@ module sh_mem_chk
       acc_all_result_c.valid && acc_all_result_c.uncorrectable);
 
   c_ro_corrected :
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_cnt_err_x.corrected);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_cnt_err_y.corrected);
 
   c_ro_uncorrectable :
-  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_cnt_err_x.uncorrectable);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_cnt_err_y.uncorrectable);
 
 endmodule
 
