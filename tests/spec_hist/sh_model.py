@@ -4,7 +4,7 @@ forwarding, the bank control states with the swap, the held swap and its late fl
 after reset, the per-bank period counters and the readout error counters, the readout's issue
 rule, its stages R, X and Y, read-and-clear and output FIFO, the error reports and the memory
 pins of both banks. Read data goes undecoded into a register in both paths (stage C's raw word,
-the readout's X raw word) and is decoded in the next cycle, so that an upset planted into one
+the readout's Y raw word) and is decoded in the next cycle, so that an upset planted into one
 of those registers can be mirrored here.
 
 The model keeps each bank as a dictionary of codewords (bin -> codeword, unknown until
@@ -339,7 +339,7 @@ class ShModel:
         self.c_stage.raw ^= mask
 
     def upset_ro_raw(self, mask):
-        """An upset of the readout's X raw word register while its bin word is in Y."""
+        """An upset of the readout's Y raw word register while its bin word is in Y."""
         if self.ro_y is None or self.ro_y.raw is None:
             raise AssertionError("no bin word in the readout's Y stage to upset")
         self.ro_y.raw ^= mask

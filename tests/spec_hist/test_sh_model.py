@@ -567,7 +567,7 @@ def test_c_raw_word_upset_ignored_when_forwarding():
 
 
 def test_ro_raw_word_upset():
-    """An upset of the readout's X raw word while its bin word is in Y: a single error that Y
+    """An upset of the readout's Y raw word while its bin word is in Y: a single error that Y
     corrects (the word right, counted in the next header); on a word that already holds a
     single error, the word flagged uncorrectable (and counted so)."""
     prm = SMALL
