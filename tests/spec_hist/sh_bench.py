@@ -1,12 +1,14 @@
 """spec_hist bench: event source, period_end strobes, readout consumer, the two behavioural 1R1W
-SRAM banks with upset injection, single-replica upsets in the TMR registers, the reference
+SRAM banks with upset injection, single-replica upsets in the TMR registers, upsets of the
+unprotected read data registers (stage C's raw word, the readout's Y raw word), the reference
 model, a scoreboard of every readout against the plain tally, and a comparison of every output
 with the model in every cycle.
 
 Every output of the block is registered, so outputs are sampled at the falling edge and the
 inputs of that cycle driven right after; the SRAMs' read data of a read in cycle t is driven
 just after the rising edge that starts cycle t+1, and is random in a cycle that follows no
-read. Replica upsets are deposited just after a rising edge.
+read. Replica and register upsets are deposited just after a rising edge, so that the logic of
+that cycle sees them and the next edge overwrites a register that loads in every cycle.
 """
 
 import json
@@ -34,6 +36,10 @@ INPUTS = ("rst_n", "in_valid", "in_value", "bin_offset", "bin_shift", "period_en
 # The TMR registers of the specification's "Triple modular redundancy" table.
 CTRL_TMR = "u_bank_ctrl.u_ctrl_tmr.replica_q"
 RO_TMR = "u_readout.u_ro_tmr.replica_q"
+# The read data registers of the specification's unprotected-register table, loaded from the
+# read pins with nothing but the bank multiplexer before them.
+C_RAW = "u_accum.raw_word_c"
+RO_RAW = "u_readout.raw_word_y"
 
 
 def build_params():
@@ -65,13 +71,17 @@ async def start_clock(dut):
 
 
 class Consumer:
-    """out_ready: always (ready_prob 1), never, or at random; stalled holds it low."""
+    """out_ready: always (ready_prob 1), never, or at random; or, with a pattern, the pattern's
+    level in each cycle."""
 
     def __init__(self, rng, ready_prob=1.0):
         self.rng = rng
         self.ready_prob = ready_prob
+        self.pattern = None             # callable(cycle) -> 0/1, instead of ready_prob
 
-    def ready(self):
+    def ready(self, cycle=None):
+        if self.pattern is not None:
+            return int(self.pattern(cycle))
         if self.ready_prob >= 1.0:
             return 1
         return int(self.rng.random() < self.ready_prob)
@@ -101,6 +111,10 @@ class Bench:
         self.pending_rdata = [0, 0]
         self.sram_flips = {}            # cycle -> [(bank, bin, mask)]
         self.replica_upsets = {}        # cycle -> [(path, replica, bit)]
+        # Upsets of unprotected registers and the same upset in the model:
+        # cycle -> [(path, mask, function of the model)]
+        self.register_upsets = {}
+        self.register_upsets_done = 0
         # Without TMR, a forced register field and the same change in the model:
         # cycle -> [(handle, position, width, value, function of the model)]
         self.mirror_at = {}
@@ -176,6 +190,11 @@ class Bench:
     def replica_upset_at(self, cycle, path, replica, bit):
         self.replica_upsets.setdefault(cycle, []).append((path, replica, bit))
 
+    def register_upset_at(self, cycle, path, mask, apply):
+        """Flip the bits of mask in the register at path in cycle, and apply(model) so that
+        the model's register holds the same upset."""
+        self.register_upsets.setdefault(cycle, []).append((path, mask, apply))
+
     def handle(self, path):
         obj = self.dut
         for part in path.split("."):
@@ -195,8 +214,16 @@ class Bench:
         forced = []
         upsets = self.replica_upsets.pop(self.cycle, [])
         mirrors = self.mirror_at.pop(self.cycle, [])
-        if upsets or mirrors:
+        planted = self.register_upsets.pop(self.cycle, [])
+        landed = []
+        if upsets or mirrors or planted:
             await ReadWrite()
+            for path, mask, apply in planted:
+                target = self.handle(path)
+                value = int(target.value) ^ mask
+                target.value = value
+                landed.append((target, value))
+                apply(self.model)
             for target, pos, width, value, apply in mirrors:
                 mask = ((1 << width) - 1) << pos
                 target.value = (int(target.value) & ~mask) | (value << pos)
@@ -211,6 +238,9 @@ class Bench:
         await FallingEdge(dut.clk)
         for target, value in forced:
             assert int(target.value) == value, "replica upset did not land"
+        for target, value in landed:
+            assert int(target.value) == value, "register upset did not land"
+        self.register_upsets_done += len(landed)
         got = {name: int(handle.value) for name, handle in self.out_handles.items()}
         expected = self.model.outputs()
         expected["tmr_err"] = self.tmr_err_expected
@@ -234,7 +264,7 @@ class Bench:
         period_end = int(self.cycle in self.period_end_at)
         if self.period_end_fn is not None:
             period_end |= self.period_end_fn(self)
-        out_ready = self.consumer.ready()
+        out_ready = self.consumer.ready(self.cycle)
         drive = {"rst_n": rst_n, "in_valid": in_valid,
                  "in_value": value if value is not None else self.rng.getrandbits(
                      self.params.value_w),

@@ -250,7 +250,8 @@ async def held_swap_and_late_flag(dut):
         out = bench.prev_outputs
         return int(bench.model.state == READOUT and out is not None and out["out_valid"] and
                    bench.model.fifo_count() == 1 and bench.model.ro_issue >= prm.readout_words
-                   and bench.model.ro_r is None and bench.model.ro_x is None)
+                   and bench.model.ro_r is None and bench.model.ro_x is None
+                   and bench.model.ro_y is None)
 
     bench.period_end_fn = last_readout_cycle          # the last READOUT cycle
     await bench.until_accum()
@@ -331,7 +332,8 @@ async def reset_in_every_state(dut):
         if delay == -1:
             # The last word offered and held by back-pressure.
             while not (bench.model.fifo_count() >= 1 and bench.model.ro_issue >=
-                       prm.readout_words and bench.model.ro_x is None):
+                       prm.readout_words and bench.model.ro_x is None and
+                       bench.model.ro_y is None):
                 await bench.one_cycle()
             bench.consumer.ready_prob = 0.0
             await bench.run(3)
