@@ -2,8 +2,9 @@
 readout compared with the plain tally: random initial state, the clear after reset from random
 RAM contents, the same bin on every cycle, a bin repeating at every distance, all bins once,
 the bin mapping at its limits, saturation, period_end with events in flight, the held swap and
-its late flag, the readout with and without back-pressure (its time measured), reset in every
-state, the pipeline depth as the pins show it."""
+its late flag, the readout with and without back-pressure (its time measured, and fixed stall
+patterns against the issue rule's claim), reset in every state, the pipeline depth as the pins
+show it."""
 
 import random
 
@@ -11,10 +12,10 @@ import cocotb
 
 from model import hsiao
 from spec_hist import sh_stim
-from spec_hist.sh_bench import Bench, params
+from spec_hist.sh_bench import RO_TMR, Bench, params
 from spec_hist.sh_model import (ACCUM, ACC_DEPTH, CLEAR, DRAIN, DRAIN_CYCLES, FWD_DEPTH,
-                                HDR_WORDS, INIT, READOUT, RO_LATENCY, STATE_NAMES,
-                                header_fields)
+                                HDR_WORDS, INIT, READOUT, RO_FIFO_DEPTH, RO_LATENCY,
+                                STATE_NAMES, header_fields)
 
 
 @cocotb.test()
@@ -362,3 +363,152 @@ async def forwarding_distances_across_swap(dut):
         await bench.until_accum()
     await bench.drain()
     assert bench.readout_checks == FWD_DEPTH + 3
+
+
+# out_ready patterns of one readout, as functions of the cycle offset from the first out_valid
+# (the readout bank's words: 0 .. HDR_WORDS - 1 the header, then the bins); 1 is ready.
+def _bursts(offset):
+    """Stalls of 1 to 6 cycles, each after 1 to 3 ready cycles."""
+    period = 0
+    for length in range(1, 7):
+        for gap in range(1, 4):
+            if offset < period + gap:
+                return 1
+            if offset < period + gap + length:
+                return 0
+            period += gap + length
+    return 1
+
+
+BACK_PRESSURE_PATTERNS = {
+    "none": lambda offset, words: 1,
+    "first_word": lambda offset, words: int(offset != 0),
+    "first_bin": lambda offset, words: int(offset != HDR_WORDS),
+    "last_word": lambda offset, words: int(offset not in (words - 1, words)),
+    "every_other": lambda offset, words: offset % 2,
+    "one_in_three": lambda offset, words: int(offset % 3 != 1),
+    "bursts": lambda offset, words: _bursts(offset),
+    "long_in_header": lambda offset, words: int(not 2 <= offset < 14),
+    "long_in_bins": lambda offset, words: int(not HDR_WORDS + 3 <= offset < HDR_WORDS + 23),
+}
+
+
+@cocotb.test()
+async def readout_back_pressure_patterns(dut):
+    """The issue rule's claim at RO_LATENCY 4: fixed out_ready patterns (single stalls on the
+    first word, the first bin and the last word, every other cycle, bursts of 1 to 6, long
+    stalls that fill the FIFO in the header and in the bins), each on one readout. Measured on
+    the pins: the first out_valid in n+9; out_valid never falls inside the readout; words plus
+    one cycle per stall; the readout bank's bins read in order, one per cycle without
+    back-pressure (bin k in n+14+k), each zero write one cycle after its read, each word
+    offered no earlier than three cycles after its read (exactly three without
+    back-pressure); words issued and not taken never more than RO_FIFO_DEPTH."""
+    bench = Bench(dut, seed=15)
+    await bench.start()
+    await bench.until_accum()
+    prm = bench.params
+    words = prm.readout_words
+    for name, pattern in BACK_PRESSURE_PATTERNS.items():
+        bench.feed(sh_stim.uniform_bins(bench.rng, prm.num_bins, prm.num_bins))
+        await bench.drain(end_period=False)
+        ro_bank = bench.model.acc_bank
+        swap = bench.cycle
+        first = swap + DRAIN_CYCLES + 1 + RO_LATENCY
+        assert first == swap + 9
+        bench.consumer.pattern = lambda cycle: pattern(cycle - first, words) \
+            if cycle >= first else 1
+        bench.period_end_at.add(swap)
+        pins = []                       # (cycle, outputs, out_ready) of every readout cycle
+        await bench.run(1)
+        while bench.model.state != ACCUM:
+            cycle = bench.cycle
+            await bench.one_cycle()
+            pins.append((cycle, bench.prev_outputs, bench.consumer.pattern(cycle)))
+        bench.consumer.pattern = None
+        valid = [cycle for cycle, out, _ in pins if out["out_valid"]]
+        stalls = sum(1 for _, out, ready in pins if out["out_valid"] and not ready)
+        taken = [cycle for cycle, out, ready in pins if out["out_valid"] and ready]
+        assert valid[0] == first, f"{name}: first out_valid {valid[0] - swap} after the swap"
+        assert valid == list(range(first, taken[-1] + 1)), f"{name}: out_valid fell"
+        assert len(taken) == words and taken[-1] - first + 1 == words + stalls, \
+            f"{name}: {taken[-1] - first + 1} cycles, {words} words, {stalls} stalls"
+        assert bench.cycle == swap + prm.swap_to_accum(stalls), name
+        reads = [(cycle, out[f"mem{ro_bank}_rd_addr"]) for cycle, out, _ in pins
+                 if out[f"mem{ro_bank}_rd_en"]]
+        clears = [(cycle, out[f"mem{ro_bank}_wr_addr"]) for cycle, out, _ in pins
+                  if out[f"mem{ro_bank}_wr_en"]]
+        assert [addr for _, addr in reads] == list(range(prm.num_bins)), name
+        assert clears == [(cycle + 1, addr) for cycle, addr in reads], name
+        assert all(out[f"mem{ro_bank}_wr_data"] == 0 for _, out, _ in pins
+                   if out[f"mem{ro_bank}_wr_en"])
+        offered = {}                    # word index -> first cycle offered
+        for cycle, out, ready in pins:
+            if out["out_valid"]:
+                offered.setdefault(len([t for t in taken if t < cycle]), cycle)
+        for cycle, addr in reads:
+            delay = offered[HDR_WORDS + addr] - cycle
+            taken_before = sum(1 for t in taken if t < cycle)
+            assert delay >= 3, f"{name}: bin {addr} read in {cycle}, offered {delay} later"
+            assert HDR_WORDS + addr + 1 - taken_before <= RO_FIFO_DEPTH, \
+                f"{name}: bin {addr} issued with {taken_before} words taken"
+        if name == "none":
+            assert reads == [(swap + 14 + k, k) for k in range(prm.num_bins)]
+            assert all(offered[HDR_WORDS + addr] - cycle == 3 for cycle, addr in reads)
+        bench.log("back-pressure %s: %d stalls, %d cycles from the first out_valid to the "
+                  "last word (words + stalls = %d)", name, stalls, taken[-1] - first + 1,
+                  words + stalls)
+    assert bench.readout_checks == len(BACK_PRESSURE_PATTERNS)
+
+
+@cocotb.test()
+async def readout_control_fields(dut):
+    """The readout control register holds ro_state_t's fields in the specification's order,
+    first field in the top bits, in every replica: read in every cycle of two readouts (one
+    with back-pressure) and of the ACCUM cycles around them, each field against the model's
+    readout state (the issue index; each stage's valid bit, and its index while valid; the
+    FIFO's count as write minus read pointer)."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    await bench.until_accum()
+    prm = bench.params
+    fields = prm.ro_fields()
+    register = bench.handle(RO_TMR)
+    replicas = 3 if prm.tmr_ctrl else 1
+    assert len(register) == replicas * prm.ro_bits(), \
+        f"{len(register)} bits in {RO_TMR}, {replicas} x {prm.ro_bits()} expected"
+    model = bench.model
+    checked = 0
+    for ready_prob in (1.0, 0.5):
+        bench.consumer.ready_prob = ready_prob
+        bench.feed(sh_stim.uniform_bins(bench.rng, prm.num_bins, prm.num_bins))
+        await bench.drain(end_period=False)
+        bench.period_end_at.add(bench.cycle)
+        seen_readout, accum_after = False, 0
+        while accum_after < 3:
+            # The model's state of the coming cycle, the register's value in it.
+            expected = {"issue_idx": model.ro_issue, "rd_valid": int(model.ro_r is not None),
+                        "cap_valid": int(model.ro_x is not None),
+                        "dec_valid": int(model.ro_y is not None)}
+            for name, stage in (("rd_idx", model.ro_r), ("cap_idx", model.ro_x),
+                                ("dec_idx", model.ro_y)):
+                if stage is not None:
+                    expected[name] = stage.idx
+            count = model.fifo_count()
+            await bench.one_cycle()
+            value = int(register.value)
+            for replica in range(replicas):
+                word = value >> (replica * prm.ro_bits())
+                got = {name: (word >> pos) & ((1 << width) - 1)
+                       for name, (pos, width) in fields.items()}
+                for name, want in expected.items():
+                    assert got[name] == want, \
+                        f"cycle {bench.cycle - 1}: replica {replica} {name} {got[name]}, " \
+                        f"model {want}"
+                fifo = (got["fifo_wr"] - got["fifo_rd"]) % (1 << fields["fifo_wr"][1])
+                assert fifo == count, f"cycle {bench.cycle - 1}: FIFO count {fifo}, model {count}"
+            checked += 1
+            seen_readout |= model.state == READOUT
+            accum_after += int(seen_readout and model.state == ACCUM)
+            assert checked < 4 * prm.readout_words + 100, "the readouts did not finish"
+    assert checked > 2 * prm.readout_words and bench.readout_checks == 2
+    bench.log("readout control fields checked in %d cycles", checked)

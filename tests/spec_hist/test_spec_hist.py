@@ -21,7 +21,8 @@ DIRECTED_TESTS = ["random_initial_state", "clear_from_random_ram", "pipeline_dep
                   "same_bin_every_cycle", "bin_repeating_at_every_distance", "all_bins_once",
                   "mapping_at_limits", "saturation", "period_end_with_events_in_flight",
                   "held_swap_and_late_flag", "readout_without_back_pressure",
-                  "readout_with_random_back_pressure", "reset_in_every_state",
+                  "readout_with_random_back_pressure", "readout_back_pressure_patterns",
+                  "readout_control_fields", "reset_in_every_state",
                   "forwarding_distances_across_swap"]
 
 
