@@ -2,15 +2,16 @@
 bit errors in the bin RAMs at random bins and moments (the accumulating bank, a bin in flight,
 the bank being read out), every correction, restart and report predicted; single-replica upsets
 in every bit of both TMR registers at random moments in every state (no output changes but
-tmr_err in the next cycle)."""
+tmr_err in the next cycle); upsets of the read data registers (stage C's raw word, the
+readout's Y raw word), which the decoder after each corrects."""
 
 import random
 
 import cocotb
 
 from spec_hist import sh_stim
-from spec_hist.sh_bench import CTRL_TMR, RO_TMR, Bench, params, tmr_registers
-from spec_hist.sh_model import ACCUM, CLEAR, DRAIN, READOUT, header_fields
+from spec_hist.sh_bench import C_RAW, CTRL_TMR, RO_RAW, RO_TMR, Bench, params, tmr_registers
+from spec_hist.sh_model import ACCUM, CLEAR, DRAIN, HDR_WORDS, READOUT, header_fields
 
 
 def in_flight_bins(model):
@@ -248,3 +249,142 @@ async def single_error_in_saturated_bin(dut):
     words = [word for _, word, _, _ in bench.readouts[-1]]
     assert (head["saturated"], head["acc_corr"], words[8 + 3]) == (6, 1, prm.count_max), head
     assert [(kind, bin_index) for _, kind, _, bin_index in bench.reports] == [("corrected", 3)]
+
+
+async def until_in_c(bench, bin_index, forwards, limit=40):
+    """Cycles on until the token of bin_index is in stage C, taking its base from the RAM
+    (forwards False) or from a write in flight (forwards True)."""
+    for _ in range(limit):
+        stage = bench.model.c_stage
+        if stage is not None and stage.bin == bin_index and \
+                (stage.select is not None) == forwards:
+            return stage.bank
+        await bench.one_cycle()
+    raise AssertionError(f"cycle {bench.cycle}: bin {bin_index} not in stage C")
+
+
+def plant_c_raw(bench, mask):
+    bench.register_upset_at(bench.cycle, C_RAW, mask, lambda model: model.upset_c_raw(mask))
+
+
+@cocotb.test()
+async def c_raw_word_upsets(dut):
+    """An upset of stage C's raw word (the read data register): for every bit, a single error
+    that C's decoder corrects, reported in the next cycle with its bank and bin, counted in
+    header word 6, the count right (the readout equals the plain tally); a token that forwards
+    ignores it; on a RAM word that already holds a single error it makes a double error, and
+    the bin restarts at one."""
+    bench = Bench(dut, 510)
+    prm = bench.params
+    rng = random.Random(510)
+    await bench.start()
+    await bench.until_accum()
+    # Every bit, each on an isolated event that reads its bin from the RAM.
+    bins = [rng.randrange(prm.num_bins) for _ in range(prm.code_w)]
+    for bit, bin_index in enumerate(bins):
+        bench.feed([bin_index])
+        bank = await until_in_c(bench, bin_index, forwards=False)
+        plant_c_raw(bench, 1 << bit)
+        stage_c = bench.cycle
+        await bench.run(6)
+        assert bench.reports[-1] == (stage_c + 1, "corrected", bank, bin_index), \
+            f"bit {bit}: reports {bench.reports[-2:]}"
+    assert len(bench.reports) == prm.code_w
+    await bench.drain()
+    head = header_fields([word for _, word, _, _ in bench.readouts[-1]])
+    assert (head["acc_corr"], head["acc_uncorr"]) == (prm.code_w, 0), head
+    assert bench.readout_checks == 1
+    # Tokens that forward: from W, H1 and H2 (the same bin at distance 1, 2 and 3).
+    for distance in (1, 2, 3):
+        others = rng.sample([b for b in range(prm.num_bins) if b != 5], distance - 1)
+        bench.feed([5] + others + [5])
+        await until_in_c(bench, 5, forwards=False)
+        await bench.one_cycle()
+        await until_in_c(bench, 5, forwards=True)
+        plant_c_raw(bench, 1 << rng.randrange(prm.code_w))
+        await bench.run(8)
+    await bench.drain()
+    assert len(bench.reports) == prm.code_w and bench.readout_checks == 2
+    # A single error already in the RAM word: the planted bit makes a double error.
+    bench.tally_check = False
+    for bit in rng.sample(range(prm.code_w), 4):
+        bench.feed([7, 7, 7])
+        await bench.run(10)
+        other = rng.choice([b for b in range(prm.code_w) if b != bit])
+        bench.flip_at(bench.cycle, bench.model.acc_bank, 7, [other])
+        bench.feed([7])
+        bank = await until_in_c(bench, 7, forwards=False)
+        plant_c_raw(bench, 1 << bit)
+        stage_c = bench.cycle
+        await bench.run(6)
+        assert bench.reports[-1] == (stage_c + 1, "uncorrectable", bank, 7), \
+            f"bits {bit} and {other}: reports {bench.reports[-2:]}"
+    await bench.drain()
+    words = [word for _, word, _, _ in bench.readouts[-1]]
+    head = header_fields(words)
+    assert (head["acc_corr"], head["acc_uncorr"], words[8 + 7]) == (0, 4, 1), head
+    assert bench.register_upsets_done == prm.code_w + 3 + 4
+    bench.log("%d upsets of stage C's raw word: %d reports", bench.register_upsets_done,
+              len(bench.reports))
+
+
+async def readout_with_ro_raw_upsets(bench, plants):
+    """Ends the period and streams its readout, flipping plants[bin] in the Y raw word while
+    that bin's word is in Y; returns the bins planted."""
+    bench.period_end_at.add(bench.cycle)
+    await bench.run(1)
+    await bench.until_state(READOUT)
+    done = []
+    while bench.model.state == READOUT:
+        stage = bench.model.ro_y
+        if stage is not None and stage.idx - HDR_WORDS in plants:
+            mask = plants[stage.idx - HDR_WORDS]
+            bench.register_upset_at(bench.cycle, RO_RAW, mask,
+                                    lambda model, mask=mask: model.upset_ro_raw(mask))
+            done.append(stage.idx - HDR_WORDS)
+        await bench.one_cycle()
+    return done
+
+
+@cocotb.test()
+async def ro_raw_word_upsets(dut):
+    """An upset of the readout's Y raw word (the read data register) while its bin word is in
+    Y, with back-pressure: a single error that Y's decoder corrects, the word right (the
+    readout equals the plain tally) and the error counted in the next header's word 7; on a
+    RAM word that already holds a single error, the word flagged uncorrectable and counted
+    so."""
+    bench = Bench(dut, 511)
+    prm = bench.params
+    rng = random.Random(511)
+    await bench.start()
+    await bench.until_accum()
+    bench.consumer.ready_prob = 0.6
+    bench.feed(sh_stim.uniform_bins(rng, prm.num_bins, 3 * prm.num_bins))
+    await bench.drain(end_period=False)
+    targets = sorted({0, prm.num_bins - 1} | set(rng.sample(range(prm.num_bins), 6)))
+    plants = {bin_index: 1 << rng.randrange(prm.code_w) for bin_index in targets}
+    done = await readout_with_ro_raw_upsets(bench, plants)
+    assert done == targets and not any(flag for _, _, flag, _ in bench.readouts[-1])
+    assert bench.readout_checks == 1
+    # The next period: its header carries those errors; one bin with a single RAM error and
+    # another bit planted comes out flagged.
+    bench.feed(sh_stim.uniform_bins(rng, prm.num_bins, 2 * prm.num_bins))
+    await bench.drain(end_period=False)
+    target = rng.randrange(prm.num_bins)
+    bit, other = rng.sample(range(prm.code_w), 2)
+    bench.flip_at(bench.cycle, bench.model.acc_bank, target, [other])
+    await bench.run(1)
+    bench.tally_check = False
+    done = await readout_with_ro_raw_upsets(bench, {target: 1 << bit})
+    assert done == [target]
+    readout = bench.readouts[-1]
+    head = header_fields([word for _, word, _, _ in readout])
+    assert (head["ro_corr"], head["ro_uncorr"]) == (len(targets), 0), head
+    assert [index - HDR_WORDS for index, (_, _, flag, _) in enumerate(readout) if flag] == \
+        [target]
+    bench.tally_check = True
+    bench.feed(sh_stim.uniform_bins(rng, prm.num_bins, 100))
+    await bench.drain()
+    head = header_fields([word for _, word, _, _ in bench.readouts[-1]])
+    assert (head["ro_corr"], head["ro_uncorr"]) == (0, 1), head
+    bench.log("%d upsets of the readout's Y raw word", bench.register_upsets_done)

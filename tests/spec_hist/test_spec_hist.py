@@ -36,6 +36,8 @@ RANDOM_TESTS = ["uniform_full_rate", "peak_full_rate", "bursts_full_rate", "pair
                 "uniform_with_gaps", "peak_with_gaps", "bursts_with_gaps"]
 SRAM_UPSET_TESTS = ["sram_single_bit_upsets", "sram_double_bit_upsets",
                     "sram_mixed_upsets_with_gaps", "sram_upset_every_bit_of_one_word"]
+# Upsets of the read data registers, stage C's raw word and the readout's Y raw word.
+REGISTER_UPSET_TESTS = ["c_raw_word_upsets", "ro_raw_word_upsets"]
 # A short bin counter to saturate.
 SMALL_UPSET_TESTS = ["single_error_in_saturated_bin"]
 TMR_TESTS = ["tmr_replica_upsets_every_bit", "tmr_two_replicas_different_cycles"]
@@ -69,12 +71,14 @@ def test_default_random():
 
 
 def test_default_upsets():
-    run(DEFAULT, "sh_default_upsets", UPSETS, 321, testcase=SRAM_UPSET_TESTS + TMR_TESTS)
+    run(DEFAULT, "sh_default_upsets", UPSETS, 321,
+        testcase=SRAM_UPSET_TESTS + REGISTER_UPSET_TESTS + TMR_TESTS)
 
 
 def test_small():
     run(SMALL, "sh_small", [DIRECTED, RANDOM, UPSETS], 302,
-        testcase=DIRECTED_TESTS + RANDOM_TESTS + SRAM_UPSET_TESTS + SMALL_UPSET_TESTS)
+        testcase=DIRECTED_TESTS + RANDOM_TESTS + SRAM_UPSET_TESTS + REGISTER_UPSET_TESTS
+        + SMALL_UPSET_TESTS)
 
 
 def test_small_without_checkers():
