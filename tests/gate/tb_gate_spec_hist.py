@@ -6,7 +6,8 @@ one top-level test against the model through the bench, every output compared in
 the clear from random RAM, the same bin on every cycle, a bin at every distance, random values
 with under- and overflow, single and double RAM upsets (bins in flight among them), a swap with
 events in flight, the readout with back-pressure and a swap held during it, and a reset in the
-second readout. Replica upsets run in the RTL benches."""
+second readout, with the readout's latency measured on the pins. Replica upsets and upsets of
+the read data registers run in the RTL benches."""
 
 import random
 
@@ -15,7 +16,8 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from spec_hist import sh_stim
 from spec_hist.sh_bench import OUTPUTS, Bench, params, start_clock
-from spec_hist.sh_model import ACC_DEPTH, READOUT, ShModel, header_fields
+from spec_hist.sh_model import (ACC_DEPTH, DRAIN_CYCLES, READOUT, RO_LATENCY, ShModel,
+                                header_fields)
 
 # Every output is control state or gated by it: out_data and the memory address and data pins
 # are zero while their valid or enable is low, which reset clears. None is left out.
@@ -157,3 +159,8 @@ async def gate_top_level(dut):
     assert bench.upsets_done >= 2 * NUM_COLD and len(bench.reports) >= NUM_COLD
     assert len(bench.readouts) == 1 and flagged > 0 and heads[0]["late"] == 0
     assert len(bench.swap_cycles) == 2 and heads[0]["underflow"] and heads[0]["overflow"]
+    # The netlist's readout latency on its pins: the first word offered in n+9 after the swap.
+    first_valid = min(cycle for cycle in bench.valid_cycles if cycle > bench.swap_cycles[0])
+    assert first_valid == bench.swap_cycles[0] + DRAIN_CYCLES + 1 + RO_LATENCY == \
+        bench.swap_cycles[0] + 9, f"first out_valid {first_valid - bench.swap_cycles[0]} cycles " \
+        f"after the swap"
