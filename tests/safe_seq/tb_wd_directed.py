@@ -19,8 +19,11 @@ from safe_seq.wd_stim import (STRAY_KEYS, back_to_run, cmd, enter, exit_cmd, fre
                               wait_limit)
 
 SEED = 17
-RESET_OUTPUTS = dict(hv_en=0, readout_en=1, ctrl_rst_n=1, warn=0, seq_state=ST_RUN,
+# The specification's reset values ("Ports", "Reset"): the controller held in reset, through
+# reset and cycle 0; from cycle 1 RUN's row, the controller released.
+RESET_OUTPUTS = dict(hv_en=0, readout_en=1, ctrl_rst_n=0, warn=0, seq_state=ST_RUN,
                      repeat_count=0, first_cause=0, last_cause=0, cause_seen=0, fault_count=0)
+RUN_OUTPUTS = dict(RESET_OUTPUTS, ctrl_rst_n=1)
 
 
 async def new_bench(dut, seed, **config):
@@ -47,7 +50,8 @@ async def classify(bench, pins):
 @cocotb.test()
 async def reset_values(dut):
     """From random flop values: every output at its reset value while rst_n is low (strobes and
-    faults driven all the while) and after release."""
+    faults driven all the while) and in cycle 0 after release, the controller held in reset;
+    from cycle 1 RUN's outputs, the controller released."""
     bench = Bench(dut, SEED)
     prm = bench.params
     # A real falling edge of rst_n, as from a reset controller: the asynchronous reset.
@@ -69,9 +73,12 @@ async def reset_values(dut):
         expect(got, "in reset", **RESET_OUTPUTS)
     bench.rst_n = 1
     bench.config["timeout_ticks"] = prm.time_max
-    for cycle in range(min(8, prm.time_max * prm.prescale)):
+    cycles = min(8, prm.time_max * prm.prescale)
+    assert cycles >= 2, "the timeout leaves fewer than two cycles after release"
+    for cycle in range(cycles):
         got = await bench.step()
-        expect(got, f"cycle {cycle} after release", **RESET_OUTPUTS)
+        expect(got, f"cycle {cycle} after release", **(RESET_OUTPUTS if cycle == 0 else
+                                                         RUN_OUTPUTS))
     dut._log.info("reset values: %d cycles compared", bench.compared)
 
 

@@ -10,8 +10,9 @@ that guards the broken rule (see the pytest file)."""
 import cocotb
 
 from safe_seq.wd_bench import Bench
-from safe_seq.wd_model import (CAUSE_SEQ_ILLEGAL, SEEN_ILLEGAL, ST_ENTRY_RAMP, ST_ENTRY_RESET,
-                               ST_LATCHED, ST_RUN, ST_SAFE, ST_WARN, STATE_NAMES, decode)
+from safe_seq.wd_model import (CAUSE_SEQ_ILLEGAL, OUT_CTRL_RST_N, SEEN_ILLEGAL, ST_ENTRY_RAMP,
+                               ST_ENTRY_RESET, ST_LATCHED, ST_RUN, ST_SAFE, ST_WARN, STATE_NAMES,
+                               decode)
 from safe_seq.wd_stim import RandomTraffic, back_to_run, enter, fresh_run, kick, until_state
 
 SEED = 97
@@ -295,3 +296,19 @@ async def trip_upset_twice(dut):
     bench.upset_next(KEY, prm.num_rep - 1, 0)
     await bench.step()
     await bench.run(3)
+
+
+@cocotb.test()
+async def trip_cycle0_outputs(dut):
+    """WARN planted in cycle 0 after reset, the output register at WARN's row but with the
+    controller still in reset: every rule of the state and of the controller reset holds, but
+    the outputs of cycle 0 are not the reset values."""
+    bench = await new_bench(dut, SEED + 16)
+    bench.load_at(bench.cycle + 1, OUT, decode(ST_WARN, 0) & ~(1 << OUT_CTRL_RST_N))
+    got = await plant(bench, STATE, ST_WARN)
+    expect(got, "WARN planted in cycle 0", seq_state=ST_WARN, warn=1, readout_en=1,
+           ctrl_rst_n=0)
+    got = await bench.step()
+    expect(got, "the cycle after", seq_state=ST_WARN, warn=1, ctrl_rst_n=1)
+    await bench.run(3)
+

@@ -11,7 +11,9 @@ from safe_seq.wd_model import (ST_ENTRY_RAMP, ST_ENTRY_RESET, ST_LATCHED, ST_RUN
 from safe_seq.wd_stim import RandomTraffic, back_to_run, enter, fresh_run
 
 SEED = 41
-RESET_OUTPUTS = dict(hv_en=0, readout_en=1, ctrl_rst_n=1, warn=0, seq_state=ST_RUN,
+# The specification's reset values ("Ports", "Reset"), held through reset and cycle 0: the
+# controller in reset. In cycle 1 the controller is released (RUN's row).
+RESET_OUTPUTS = dict(hv_en=0, readout_en=1, ctrl_rst_n=0, warn=0, seq_state=ST_RUN,
                      repeat_count=0, first_cause=0, last_cause=0, cause_seen=0, fault_count=0)
 # Cycles of random traffic, at most: a prescaler of P makes every timed state P times longer.
 TRAFFIC_CYCLES = 24000
@@ -110,7 +112,8 @@ async def random_traffic(dut):
 async def reset_in_every_state(dut):
     """Reset asserted in every state, once between the sample point and the next edge (the
     asynchronous assertion) and once from a cycle's start, with strobes on the inputs; outputs at
-    their reset values in reset and after, then the block runs normally from RUN."""
+    their reset values in reset and in cycle 0 (the controller held in reset), RUN's outputs
+    from cycle 1 (the controller released), then the block runs normally from RUN."""
     bench = Bench(dut, SEED + 1)
     await bench.start()
     prm, rng = bench.params, bench.rng
@@ -143,7 +146,12 @@ async def reset_in_every_state(dut):
                 await bench.reset(rng.randint(1, 2))
             got = await bench.step()
             for name, value in RESET_OUTPUTS.items():
-                assert got[name] == value, f"reset in {STATE_NAMES[state]}: {name} {got[name]}"
+                assert got[name] == value, \
+                    f"reset in {STATE_NAMES[state]}, cycle 0: {name} {got[name]}"
+            got = await bench.step()
+            for name, value in dict(RESET_OUTPUTS, ctrl_rst_n=1).items():
+                assert got[name] == value, \
+                    f"reset in {STATE_NAMES[state]}, cycle 1: {name} {got[name]}"
             done.append((STATE_NAMES[state], mid_cycle))
     await back_to_run(bench)
     assert len(done) == 2 * len(states)

@@ -260,3 +260,59 @@ def test_counter_saturates():
     for _ in range(10):
         drv.step(fault_in=1)
     assert drv.step()["fault_count"] == 7
+
+
+def controls(out):
+    return {name: out[name] for name in ("hv_en", "readout_en", "ctrl_rst_n", "warn")}
+
+
+# The specification's reset values of the four registered outputs ("Ports", "Reset"), and RUN's
+# row of the output table with the high voltage off.
+RESET_CONTROLS = dict(hv_en=0, readout_en=1, ctrl_rst_n=0, warn=0)
+RUN_CONTROLS = dict(hv_en=0, readout_en=1, ctrl_rst_n=1, warn=0)
+
+
+def test_reset_holds_controller_through_cycle_zero():
+    """In reset and in cycle 0 the controller is held in reset, readout on, high voltage and
+    warning off; ctrl_rst_n is high from cycle 1, RUN's row."""
+    model = make(prescale=1, time_w=4)
+    for _ in range(3):
+        assert controls(model.cycle(Inputs(rst_n=0))) == RESET_CONTROLS
+    drv = Driver(model)
+    outs = drv.run(4)
+    assert controls(outs[0]) == RESET_CONTROLS and outs[0]["seq_state"] == ST_RUN
+    assert all(controls(out) == RUN_CONTROLS for out in outs[1:])
+
+
+@pytest.mark.parametrize("after_sample", [False, True])
+def test_reset_in_latched_and_entry_reset(after_sample):
+    """Reset in ENTRY_RESET and in LATCHED, before or after the cycle's sample point: the
+    readout goes on at once, ctrl_rst_n stays low through reset and cycle 0 and is high from
+    cycle 1."""
+    for target in (ST_ENTRY_RESET, ST_LATCHED):
+        model = make(prescale=1, time_w=4, repeat_limit=2)
+        prm = model.params
+        drv = Driver(model, warn_ticks=0, ramp_ticks=0, reset_ticks=0)
+        drv.step(fault_in=1)
+        for _ in range(12):
+            if model.state == target:
+                break
+            if model.state == ST_SAFE:
+                drv.step(cmd_exit=1, cmd_key=prm.exit_key)
+                drv.step(fault_in=1)
+            else:
+                drv.step()
+        assert model.state == target
+        inputs = Inputs(**drv.config)
+        if after_sample:
+            out = model.cycle(inputs, reset_after_sample=True)
+            assert out["seq_state"] == target and out["ctrl_rst_n"] == 0 and \
+                out["readout_en"] == 0
+        else:
+            inputs.rst_n = 0
+            assert controls(model.cycle(inputs)) == RESET_CONTROLS
+        assert controls(model.cycle(Inputs(rst_n=0))) == RESET_CONTROLS
+        outs = drv.run(3)
+        assert controls(outs[0]) == RESET_CONTROLS, target
+        assert [out["ctrl_rst_n"] for out in outs] == [0, 1, 1], target
+        assert all(out["seq_state"] == ST_RUN for out in outs)

@@ -39,8 +39,10 @@ SEEN_ILLEGAL = 4
 SEEN_FAULT_BASE = 5
 NUM_CAUSE_FIXED = 5
 
-# The output register {hv_en, readout_en, ctrl_rst_n, warn} (specification, "Sequencer"):
-# hv_en in bit 3; its reset value is RUN's with the high voltage off.
+# The output register {hv_en, readout_en, ctrl_rst_n, warn} (specification, "Sequencer" and
+# "Reset"): hv_en in bit 3; its reset value is RUN's with the high voltage off but ctrl_rst_n
+# low, so that the controller stays in reset through reset and cycle 0 and leaves it at the edge
+# ending cycle 0, which loads RUN's row.
 OUT_HV, OUT_READOUT, OUT_CTRL_RST_N, OUT_WARN = 3, 2, 1, 0
 OUT_W = 4
 
@@ -55,7 +57,7 @@ def decode(state, hv_on):
         (warn << OUT_WARN)
 
 
-OUT_RESET = decode(ST_RUN, 0)
+OUT_RESET = decode(ST_RUN, 0) & ~(1 << OUT_CTRL_RST_N)
 
 DEFAULT_KEYS = dict(key_a=0x5AA5, key_b=0xA55A, exit_key=0x3C96, hv_key=0x96C3,
                     ground_key=0xC33C)

@@ -1,7 +1,7 @@
 // Concurrent forms of safe_seq's formally proved properties: high voltage
 // only in RUN and WARN, readout off only after the ramp-down time, the
-// controller reset in ENTRY_RESET and LATCHED and for exactly the reset
-// time, SAFE left only after a correct exit command.
+// controller reset in ENTRY_RESET, LATCHED and cycle 0 after reset and for
+// exactly the reset time, SAFE left only after a correct exit command.
 module wd_formal_props_chk
   import wd_pkg::*;
 #(
@@ -38,6 +38,16 @@ module wd_formal_props_chk
   logic [STATE_W-1:0] state_q;
   logic [ TIME_W-1:0] ramp_q;
   logic [ TIME_W-1:0] reset_q;
+  // Low in reset and in cycle 0, the first cycle with rst_n high.
+  logic               out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,10 +96,13 @@ module wd_formal_props_chk
   ) * PRESCALE + 1))
   else $error("wd_formal_props_chk: readout_en fell before the ramp-down time with hv_en low");
 
+  // Cycle 0 after reset holds the output register's reset value, the controller in reset.
   a_ctrl_rst_states :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      !ctrl_rst_n == ((seq_state == ST_ENTRY_RESET) || (seq_state == ST_LATCHED)))
-  else $error("wd_formal_props_chk: ctrl_rst_n not low exactly in ENTRY_RESET and LATCHED");
+      !ctrl_rst_n == ((seq_state == ST_ENTRY_RESET) || (seq_state == ST_LATCHED) ||
+                      !out_of_reset_q))
+  else
+    $error("wd_formal_props_chk: ctrl_rst_n not low exactly in ENTRY_RESET, LATCHED and cycle 0");
 
   a_ctrl_rst_time :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)

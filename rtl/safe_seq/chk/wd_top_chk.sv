@@ -1,8 +1,8 @@
 // Bound checker for safe_seq: the specification's invariants beside the
-// formally proved properties (which wd_formal_props_chk holds): a legal state,
-// LATCHED entered and left only by its rules, the output decode, high voltage
-// and readout rising only by their rules, the repeat count, the cause
-// registers, and the test plan's cover points.
+// formally proved properties (wd_formal_props_chk): a legal state, LATCHED
+// entered and left only by its rules, the output decode, the reset values
+// through cycle 0, high voltage and readout rising only by their rules, the
+// repeat count, the cause registers.
 module wd_top_chk
   import wd_pkg::*;
 #(
@@ -81,6 +81,9 @@ module wd_top_chk
   cause_t                 last_expected_q;
   logic   [NUM_CAUSE-1:0] seen_q;
   logic   [NUM_CAUSE-1:0] seen_expected_q;
+  // Low in reset and in cycle 0, the first cycle with rst_n high; high from the edge that ends
+  // cycle 0. Reset with the block, so that a reset between two edges starts cycle 0 again.
+  logic                   out_of_reset_q;
 
   always_comb begin
     exit_ok        = cmd_exit && (cmd_key == EXIT_KEY);
@@ -96,6 +99,14 @@ module wd_top_chk
     count_expected = cause_clr ? '0 : fault_count;
     if (flt_all_event_c && count_expected != COUNT_MAX) begin
       count_expected = count_expected + COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
     end
   end
 
@@ -134,8 +145,11 @@ module wd_top_chk
       state_q == ST_ENTRY_RESET && repeat_count == REPEAT_W'(REPEAT_LIMIT))
   else $error("wd_top_chk: LATCHED entered other than from ENTRY_RESET at the repeat limit");
 
-  // The registered outputs are the output table's row of the state in every cycle; a state
-  // planted into every replica breaks this (and the rules that name the state) in its own cycle.
+  // The registered outputs are the output table's row of the state in every cycle but cycle 0
+  // after reset, in which they hold their reset value (a_cycle0_outputs); the reset value is
+  // RUN's row but for ctrl_rst_n, so the three rules below hold in cycle 0 as well, and
+  // ctrl_rst_n's row is a_ctrl_rst_states. A state planted into every replica breaks these (and
+  // the rules that name the state) in its own cycle.
   a_hv_flag :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       hv_en == (watched && seq_hv_on_q))
@@ -199,10 +213,17 @@ module wd_top_chk
 
   a_reset_values :
   assert property (@(posedge clk) disable iff ($time == 0)
-      !rst_n |-> !hv_en && readout_en && ctrl_rst_n && !warn && seq_state == ST_RUN &&
+      !rst_n |-> !hv_en && readout_en && !ctrl_rst_n && !warn && seq_state == ST_RUN &&
       repeat_count == '0 && first_cause == CAUSE_NONE && last_cause == CAUSE_NONE &&
       cause_seen == '0 && fault_count == '0)
   else $error("wd_top_chk: an output is not at its reset value during reset");
+
+  // Cycle 0 still shows the reset value of the output register, the controller held in reset;
+  // the edge that ends it loads RUN's row (a_ctrl_rst_states then wants ctrl_rst_n high).
+  a_cycle0_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !out_of_reset_q |-> !hv_en && readout_en && !ctrl_rst_n && !warn && seq_state == ST_RUN)
+  else $error("wd_top_chk: the outputs in cycle 0 after reset are not their reset values");
 
   // ---------------------------------------------------------------- cover points
   // Every state; each kick class; each transition; each command accepted and

@@ -1,7 +1,7 @@
 # Control properties of safe_seq (see its specification, "Assertions"): high
 # voltage only in RUN and WARN, readout off only after the ramp-down time,
-# the controller reset in ENTRY_RESET and LATCHED and for exactly the reset
-# time, SAFE left only after a correct exit. Reduced sizes, stated in the
+# the controller reset in ENTRY_RESET, LATCHED and cycle 0 after reset and for
+# exactly the reset time, SAFE left only after a correct exit. Reduced sizes, stated in the
 # harness parameters: PRESCALE 3 (and 1, no prescaler flop), TIME_W 3, two
 # fault inputs, REPEAT_LIMIT 2, COUNT_W 3, with and without TMR (with it, a
 # helper proves that the replicas agree, as nothing upsets them here). The depth

@@ -1,8 +1,8 @@
 // Formal harness of safe_seq's control properties: high voltage only in RUN
 // and WARN, readout off only after the ramp-down time with the high voltage
-// off, the controller reset low exactly in ENTRY_RESET and LATCHED and for
-// exactly the reset time, SAFE left only after a correct exit. Reduced
-// sizes: the parameter defaults below, PRESCALE 3 or 1, TMR_CTRL 0 or 1.
+// off, the controller reset low exactly in ENTRY_RESET, LATCHED and cycle 0
+// after reset and for exactly the reset time, SAFE left only after a correct
+// exit. Reduced sizes: the parameter defaults, PRESCALE 3 or 1, TMR_CTRL 0, 1.
 module wd_formal_block
   import wd_pkg::*;
 #(
@@ -74,9 +74,19 @@ module wd_formal_block
   logic               exit_ok_q;
   logic [  RUN_W-1:0] hv_off_run_q;
   logic [  RUN_W-1:0] rst_low_run_q;
+  // Low in reset and in cycle 0, the first cycle with rst_n high.
+  logic               out_of_reset_q;
 
   always_ff @(posedge clk) begin
     first_cycle_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,12 +148,14 @@ module wd_formal_block
       || (hv_off_run_q >= RUN_W'(ramp_q * PRESCALE + 1)));
 
   // ---------------------------------------------------------------------------
-  // The controller reset: low exactly in ENTRY_RESET and LATCHED (so always
-  // in LATCHED), and low for exactly the reset time when ENTRY_RESET ends.
+  // The controller reset: low exactly in ENTRY_RESET, LATCHED (so always in
+  // LATCHED) and cycle 0 after reset, where the output register still holds
+  // its reset value; low for exactly the reset time when ENTRY_RESET ends.
   // ---------------------------------------------------------------------------
   a_ctrl_rst_states :
   assert property (@(posedge clk) !rst_n
-      || (ctrl_rst_n == !((seq_state == ST_ENTRY_RESET) || (seq_state == ST_LATCHED))));
+      || (ctrl_rst_n == !((seq_state == ST_ENTRY_RESET) || (seq_state == ST_LATCHED)
+                          || !out_of_reset_q)));
 
   a_ctrl_rst_time :
   assert property (@(posedge clk) !rst_n || (state_q != ST_ENTRY_RESET)
