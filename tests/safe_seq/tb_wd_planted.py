@@ -299,6 +299,23 @@ async def trip_upset_twice(dut):
 
 
 @cocotb.test()
+async def trip_ctrl_rst_between_edges(dut):
+    """ctrl_rst_n written high into every replica of the output register 8 ns after an edge in
+    LATCHED: the controller released between two clock edges. The next edge reloads LATCHED's
+    row."""
+    bench = await new_bench(dut, SEED + 15)
+    await enter(bench, ST_LATCHED)
+    await bench.step()
+    bench.load_between_edges(bench.cycle + 1, OUT,
+                             decode(ST_LATCHED, 0) | (1 << OUT_CTRL_RST_N), 8)
+    got = await bench.step()
+    expect(got, "controller released between edges", seq_state=ST_LATCHED, ctrl_rst_n=1)
+    got = await bench.step()
+    expect(got, "the next cycle", seq_state=ST_LATCHED, ctrl_rst_n=0)
+    await bench.run(3)
+
+
+@cocotb.test()
 async def trip_cycle0_outputs(dut):
     """WARN planted in cycle 0 after reset, the output register at WARN's row but with the
     controller still in reset: every rule of the state and of the controller reset holds, but

@@ -102,6 +102,7 @@ TRIPS = {
     "trip_last_cause": "u_wd_top_chk.a_last_cause",
     "trip_seen_cleared": "u_wd_top_chk.a_seen_fall",
     "trip_upset_twice": "u_wd_tmr_chk.gen_tmr.a_upset_healed",
+    "trip_ctrl_rst_between_edges": "u_wd_top_chk.a_ctrl_rst_rise_at_edge",
     "trip_cycle0_outputs": "u_wd_top_chk.a_cycle0_outputs",
 }
 

@@ -76,6 +76,7 @@ class Bench:
         self.traffic = None
         self.upsets = {}                # cycle -> [(register path, replica, bit)]
         self.loads = {}                 # cycle -> [(register path, value for every replica)]
+        self.late_loads = {}            # cycle -> [(ns after the edge, register path, value)]
         self.shadow = None              # model copy that sees no upset, see start_shadow()
         self.shadow_compared = 0
         self.compared = 0
@@ -138,8 +139,22 @@ class Bench:
         block cannot reach by itself (an illegal state, a counter near its end)."""
         self.loads.setdefault(cycle, []).append((path, value))
 
+    def load_between_edges(self, cycle, path, value, after_ns):
+        """As load_at, but after_ns after the rising edge that starts the cycle, before its
+        outputs are sampled: a register that changes between two clock edges."""
+        assert 0 < after_ns < CLOCK_PERIOD_NS // 2, "a late load lands before the sample point"
+        self.late_loads.setdefault(cycle, []).append((after_ns, path, value))
+
     def replica_handle(self, path):
         return hier(self.dut, path + ".replica_q")
+
+    def load_replicas(self, path, value):
+        """value into every replica of the register at path, now; returns (handle, written)."""
+        handle = self.replica_handle(path)
+        width = len(handle) // self.params.num_rep
+        whole = sum(value << (replica * width) for replica in range(self.params.num_rep))
+        self.model.load(path, value)
+        return handle, whole
 
     async def settle(self):
         """Waits after the rising edge until the flops hold their new values, so that an upset
@@ -179,11 +194,7 @@ class Bench:
             await self.settle()
             writes = {}
             for path, value in loads:
-                handle = self.replica_handle(path)
-                width = len(handle) // self.params.num_rep
-                whole = sum(value << (replica * width) for replica in range(self.params.num_rep))
-                writes[path] = [handle, whole]
-                self.model.load(path, value)
+                writes[path] = list(self.load_replicas(path, value))
             for path, replica, bit in upsets:
                 handle = self.replica_handle(path)
                 width = len(handle) // self.params.num_rep
@@ -195,6 +206,15 @@ class Bench:
             for handle, value in writes.values():
                 handle.value = value
                 landed.append((handle, value))
+        late = sorted(self.late_loads.pop(self.cycle, []), key=lambda load: load[0])
+        elapsed_ns = 0
+        for after_ns, path, value in late if self.rst_n else []:
+            if after_ns > elapsed_ns:
+                await Timer(after_ns - elapsed_ns, "ns")
+                elapsed_ns = after_ns
+            handle, whole = self.load_replicas(path, value)
+            handle.value = whole
+            landed.append((handle, whole))
 
         await FallingEdge(dut.clk)
         for handle, value in landed:

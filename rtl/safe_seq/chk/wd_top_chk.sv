@@ -1,8 +1,8 @@
 // Bound checker for safe_seq: the specification's invariants beside the
 // formally proved properties (wd_formal_props_chk): a legal state, LATCHED
 // entered and left only by its rules, the output decode, the reset values
-// through cycle 0, high voltage and readout rising only by their rules, the
-// repeat count, the cause registers.
+// through cycle 0, ctrl_rst_n rising only at a clock edge, high voltage and
+// readout rising only by their rules, the repeat count, the cause registers.
 module wd_top_chk
   import wd_pkg::*;
 #(
@@ -108,6 +108,13 @@ module wd_top_chk
     end else begin
       out_of_reset_q <= 1'b1;
     end
+  end
+
+  // The time of the last rising edge of clk, for the controller-reset edge rule.
+  realtime clk_rise_time;
+
+  always_ff @(posedge clk) begin
+    clk_rise_time <= $realtime;
   end
 
   always_ff @(posedge clk) begin
@@ -224,6 +231,20 @@ module wd_top_chk
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       !out_of_reset_q |-> !hv_en && readout_en && !ctrl_rst_n && !warn && seq_state == ST_RUN)
   else $error("wd_top_chk: the outputs in cycle 0 after reset are not their reset values");
+
+  // ctrl_rst_n may drive the controller's reset pin directly: it rises only at a rising edge of
+  // clk and never while rst_n is low, so the controller leaves reset at a clock edge. A
+  // concurrent assertion samples its operands before the time step of its clocking event:
+  // clocked by clk it cannot see a rise between two edges, and clocked by ctrl_rst_n it cannot
+  // tell whether clk rose in the same time step. The rule is therefore an immediate assertion at
+  // each rising edge of ctrl_rst_n, against the time of the last rising edge of clk.
+  always @(posedge ctrl_rst_n) begin
+    if ($realtime != 0) begin
+      a_ctrl_rst_rise_at_edge :
+      assert (rst_n && (clk_rise_time == $realtime))
+      else $error("wd_top_chk: ctrl_rst_n rose between clock edges or with rst_n low");
+    end
+  end
 
   // ---------------------------------------------------------------- cover points
   // Every state; each kick class; each transition; each command accepted and
