@@ -30,6 +30,7 @@ DIRECTED = "safe_seq.tb_wd_directed"
 RANDOM = "safe_seq.tb_wd_random"
 UPSETS = "safe_seq.tb_wd_upsets"
 PLANTED = "safe_seq.tb_wd_planted"
+RESET_EDGE = "safe_seq.tb_wd_reset_edge"
 
 
 def env(parameters):
@@ -59,6 +60,13 @@ def test_fast():
 def test_default():
     run(DEFAULT, "wd_default", [DIRECTED, UPSETS], 302,
         testcase=["reset_values", "times_at_zero_and_one", "upsets_every_bit_every_state"])
+
+
+# rst_n asserted between two edges in ENTRY_RESET and LATCHED, the outputs probed inside the
+# cycle: ctrl_rst_n low from the assertion through cycle 0, rising only at the edge ending it.
+def test_reset_between_edges():
+    run(DEFAULT, "wd_default_reset_edge", RESET_EDGE, 308,
+        testcase=["reset_between_edges_in_reset_states"])
 
 
 def test_p1():

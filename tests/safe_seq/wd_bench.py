@@ -165,6 +165,13 @@ class Bench:
         return len(self.replica_handle(path)) // self.params.num_rep
 
     # ------------------------------------------------------------------ one cycle
+    def drive(self, pins):
+        """Writes the pins that change: most hold their value for many cycles."""
+        for name, value in pins.items():
+            if self.driven.get(name) != value:
+                self.in_handles[name].value = value
+                self.driven[name] = value
+
     async def step(self, pins=None):
         """One clock cycle: drive, upset, sample, compare. Returns the outputs."""
         dut = self.dut
@@ -178,12 +185,7 @@ class Bench:
             else:
                 pins = {}
         pins = dict(self.idle_pins(), **pins)
-        pins_driven = dict(pins, rst_n=self.rst_n)
-        # Only the pins that change are written: most hold their value for many cycles.
-        for name, value in pins_driven.items():
-            if self.driven.get(name) != value:
-                self.in_handles[name].value = value
-                self.driven[name] = value
+        self.drive(dict(pins, rst_n=self.rst_n))
 
         upsets = self.upsets.pop(self.cycle, [])
         loads = self.loads.pop(self.cycle, [])
