@@ -1,7 +1,8 @@
 """Gate-level tests of safe_seq's netlist in Icarus with the sky130hd cell models.
 
 From unknown values through reset: every output known and at its reset value (high voltage off,
-readout on, the controller released, no warning, state RUN, causes and counts zero). Then one
+readout on, the controller held in reset, no warning, state RUN, causes and counts zero), through
+cycle 0 after release; from cycle 1 the controller released. Then one
 top-level test against the model, every output compared in every cycle: key alternation, every
 fault input recoverable and not, several causes in one cycle, the software request, the safe
 entry and its exit, the high-voltage command, the repeat latch and the ground command, cause
@@ -24,8 +25,11 @@ from safe_seq.wd_stim import (STRAY_KEYS, RandomTraffic, back_to_run, cmd, enter
 # Every output is decoded from voted flops: the high-voltage and readout enables, the
 # controller reset and the warning are the control outputs; none is left out.
 CONTROL_OUTPUTS = OUTPUT_NAMES
-RESET_OUTPUTS = dict(hv_en=0, readout_en=1, ctrl_rst_n=1, warn=0, seq_state=ST_RUN,
+# The specification's reset values ("Ports", "Reset"), held through reset and cycle 0, the first
+# cycle with rst_n high; the edge ending cycle 0 loads RUN's row, which releases the controller.
+RESET_OUTPUTS = dict(hv_en=0, readout_en=1, ctrl_rst_n=0, warn=0, seq_state=ST_RUN,
                      repeat_count=0, first_cause=0, last_cause=0, cause_seen=0, fault_count=0)
+RUN_OUTPUTS = dict(RESET_OUTPUTS, ctrl_rst_n=1)
 RESET_CYCLES = 4
 RUN_CYCLES = 16
 NUM_RANDOM = 2000
@@ -69,9 +73,9 @@ def check_port_widths(dut, prm):
 async def gate_reset_from_x(dut):
     """Every flop starts unknown. rst_n is held low from time zero with every other input driven
     (kicks, faults, requests and commands among them): the asynchronous reset makes every output
-    known before the first clock edge, at its reset value, and they stay so through reset.
-    Released with the strobes idle, every output stays known and equal to the model's in every
-    cycle after."""
+    known before the first clock edge, at its reset value, and they stay so through reset and
+    cycle 0. Released with the strobes idle, every output stays known and equal to the model's
+    in every cycle after, ctrl_rst_n high from cycle 1."""
     prm = build_params()
     check_port_widths(dut, prm)
     assert unknown_controls(dut), "outputs were already known before reset: nothing started from X"
@@ -94,32 +98,33 @@ async def gate_reset_from_x(dut):
                     cmd_hv_on=rng.getrandbits(1), cmd_ground=rng.getrandbits(1),
                     cause_clr=rng.getrandbits(1))
 
-    def check(label, inputs):
+    def check(label, inputs, specified):
         unknown = unknown_controls(dut)
         assert not unknown, f"{label}: outputs unknown: {unknown}"
         got = {name: int(getattr(dut, name).value) for name in CONTROL_OUTPUTS}
         want = model.cycle(inputs)
         assert got == want, f"{label}: outputs {got}, model {want}"
-        assert got == RESET_OUTPUTS, f"{label}: outputs {got}, reset values {RESET_OUTPUTS}"
+        assert got == specified, f"{label}: outputs {got}, specified {specified}"
 
     inputs = drive(0, random_strobes())
     await Timer(5, "ns")
-    check("rst_n low, before the first clock edge", inputs)
+    check("rst_n low, before the first clock edge", inputs, RESET_OUTPUTS)
     inputs = drive(0, dict(random_strobes(), kick=1, cmd_hv_on=1, cmd_key=prm.hv_key))
     await Timer(5, "ns")
-    check("rst_n low, before the first clock edge, HV command", inputs)
+    check("rst_n low, before the first clock edge, HV command", inputs, RESET_OUTPUTS)
     await start_clock(dut)
     for cycle in range(RESET_CYCLES):
         await RisingEdge(dut.clk)
         inputs = drive(0, random_strobes())
         await FallingEdge(dut.clk)
-        check(f"reset cycle {cycle}", inputs)
-    # Synchronous release (cycle -1); strobes idle, so nothing leaves the reset values.
-    for cycle in range(-1, RUN_CYCLES):
+        check(f"reset cycle {cycle}", inputs, RESET_OUTPUTS)
+    # Synchronous release, just after a rising edge: the cycle it starts is cycle 0. Strobes
+    # idle, so nothing leaves RUN: the reset values in cycle 0, RUN's row from cycle 1.
+    for cycle in range(RUN_CYCLES + 1):
         await RisingEdge(dut.clk)
         inputs = drive(1, idle_strobes(prm))
         await FallingEdge(dut.clk)
-        check(f"cycle {cycle} after release", inputs)
+        check(f"cycle {cycle} after release", inputs, RESET_OUTPUTS if cycle == 0 else RUN_OUTPUTS)
     dut._log.info("gate reset from X: %d outputs known before the first edge, through %d reset "
                   "cycles and %d cycles after release", len(CONTROL_OUTPUTS), RESET_CYCLES,
                   RUN_CYCLES + 1)
