@@ -1,7 +1,8 @@
 """Release check of a layout run: every net routed, no router DRC violation, setup and hold
 slack non-negative at every corner; prints the worst setup path at each corner (start and end
-point beside its slack). Reads the flow's reports; a missing report, a missing figure or path,
-or a line it cannot parse fails the check."""
+point beside its slack), and, where the block's settings name watched inputs, their worst setup
+and hold paths at each corner. Reads the flow's reports; a missing report, a missing figure or
+path, or a line it cannot parse fails the check."""
 
 import re
 import sys
@@ -11,13 +12,29 @@ CORNERS = ("slow", "fast")
 FIGURE = re.compile(r"^(setup_slack|hold_slack) (\w+) (-?\d+\.\d+)$|^(routed_nets|unrouted_nets) (\d+)$")
 # The worst setup path of a corner: its slack, start point and end point (pin names).
 PATH = re.compile(r"^setup_path (\w+) (-?\d+\.\d+) (\S+) (\S+)$")
+# The inputs a block's settings watch, and the worst path from them per check and corner.
+WATCHED = re.compile(r"^watched_inputs (\S+)$")
+WATCHED_PATH = re.compile(r"^watched_(setup|hold)_path (\w+) (-?\d+\.\d+) (\S+) (\S+)$")
 
 
 def main(reports):
     failures = []
     figures = {}
     paths = {}
+    watched = None
+    watched_paths = {}
     for line in (reports / "signoff.rpt").read_text().splitlines():
+        watched_line = WATCHED.match(line)
+        if watched_line:
+            watched = watched_line[1]
+            continue
+        watched_path = WATCHED_PATH.match(line)
+        if watched_path:
+            key = (watched_path[1], watched_path[2])
+            if key in watched_paths:
+                sys.exit(f"pnr_check: two watched {key[0]} paths for corner {key[1]} in signoff.rpt")
+            watched_paths[key] = (float(watched_path[3]), watched_path[4], watched_path[5])
+            continue
         path = PATH.match(line)
         if path:
             if path[1] in paths:
@@ -44,6 +61,19 @@ def main(reports):
         if abs(paths[corner][0] - figures[("setup_slack", corner)]) > 0.0015:
             sys.exit(f"pnr_check: setup_path slack {paths[corner][0]} at {corner} is not the "
                      f"worst setup slack {figures[('setup_slack', corner)]}")
+    if watched_paths and watched is None:
+        sys.exit("pnr_check: watched paths in signoff.rpt without the watched_inputs line")
+    if watched is not None:
+        for check in ("setup", "hold"):
+            for corner in CORNERS:
+                if (check, corner) not in watched_paths:
+                    sys.exit(f"pnr_check: no watched {check} path for corner {corner} from "
+                             f"{watched} in signoff.rpt")
+                # The worst slack of the design bounds every path's.
+                slack = watched_paths[(check, corner)][0]
+                if slack < figures[(f"{check}_slack", corner)] - 0.0015:
+                    sys.exit(f"pnr_check: watched {check} slack {slack} at {corner} is below "
+                             f"the design's worst")
     for name in ("routed_nets", "unrouted_nets"):
         if name not in figures:
             sys.exit(f"pnr_check: no {name} in signoff.rpt")
@@ -66,6 +96,11 @@ def main(reports):
     for corner in CORNERS:
         slack, start, end = paths[corner]
         print(f"pnr_check: worst setup path at {corner}: {start} -> {end}, slack {slack:+.3f} ns")
+    for check in ("setup", "hold"):
+        for corner in CORNERS if watched is not None else ():
+            slack, start, end = watched_paths[(check, corner)]
+            print(f"pnr_check: worst {check} path from {watched} at {corner}: {start} -> {end}, "
+                  f"slack {slack:+.3f} ns")
     if failures:
         sys.exit("pnr_check: FAIL: " + "; ".join(failures))
     print("pnr_check: PASS")

@@ -18,6 +18,29 @@ foreach corner $::env(CORNERS) {
       [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]]
   }
 }
+# Inputs whose paths a block's settings name (NS_WATCHED_INPUTS, port
+# patterns): their worst setup and hold paths at each corner, beside the
+# worst path of the design, which may lie elsewhere.
+if {[info exists ::env(NS_WATCHED_INPUTS)]} {
+  set watched [get_ports $::env(NS_WATCHED_INPUTS)]
+  puts $report "watched_inputs [join $::env(NS_WATCHED_INPUTS) ,]"
+  foreach corner $::env(CORNERS) {
+    foreach check {setup hold} min_max {max min} {
+      set worst ""
+      foreach path_end [find_timing_paths -from $watched -path_delay $min_max -corner $corner \
+                          -group_path_count 1] {
+        if {$worst eq "" || [get_property $path_end slack] < [get_property $worst slack]} {
+          set worst $path_end
+        }
+      }
+      if {$worst ne ""} {
+        puts $report [format "watched_%s_path %s %.3f %s %s" $check $corner \
+          [get_property $worst slack] [get_full_name [get_property $worst startpoint]] \
+          [get_full_name [get_property $worst endpoint]]]
+      }
+    }
+  }
+}
 # A signal net with two or more pins and no wire was left unrouted.
 set nets 0
 set unrouted 0

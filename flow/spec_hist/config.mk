@@ -11,6 +11,9 @@ export VERILOG_FILES = $(addprefix $(NS_REPO)/,$(shell grep -v '^\#' $(NS_REPO)/
 export SDC_FILE = $(NS_REPO)/flow/spec_hist/constraint.sdc
 # Writes the per-corner slack and routing figures that flow/pnr_check.py reads.
 export POST_FINAL_REPORT_TCL = $(NS_REPO)/flow/signoff.tcl
+# The bin RAMs' read data arrives late in the cycle (the macros' falling-edge
+# read timing): its paths are reported beside the worst one.
+export NS_WATCHED_INPUTS = mem0_rd_data* mem1_rd_data*
 
 # slang reads the SystemVerilog as written.
 export SYNTH_HDL_FRONTEND = slang
