@@ -714,7 +714,10 @@ bits fall only after ``cause_clr``; with ``TMR_CTRL`` = 1 no
 ``mismatch`` lasts two cycles without a new upset; the four registered
 outputs equal the output table's row of the voted state (and ``hv_on``) in
 every cycle but cycle 0 after reset, in which they hold the reset value
-(RUN's row with ``ctrl_rst_n`` 0). A state planted into all replicas breaks
+(RUN's row with ``ctrl_rst_n`` 0); ``ctrl_rst_n`` rises only at a rising
+edge of ``clk`` with ``rst_n`` high (an immediate assertion at each of its
+rising edges, since a concurrent one clocked by ``clk`` cannot see a change
+between edges). A state planted into all replicas breaks
 the last rule, and those above that name the state, in its own cycle only.
 
 Formal proofs
@@ -781,8 +784,11 @@ TMR                        ``c_upset_healed`` (every replica bit of all 13 regis
 =========================  ====================================================================
 
 States planted into all replicas run without the checkers (the output-table
-rule fails, as specified, in the planted cycle); 13 checker-trip tests plant
-states and registers that must stop the run at a named assertion.
+rule fails, as specified, in the planted cycle); 15 checker-trip tests plant
+states and registers that must stop the run at a named assertion. The
+reset test asserts ``rst_n`` between two clock edges in ENTRY_RESET and in
+LATCHED, at several points of the cycle, and probes ``ctrl_rst_n`` inside
+each cycle until after the release.
 
 Implementation
 ==============
@@ -824,21 +830,21 @@ figure                            value
 ``flow/pnr_check.py``             PASS
 routed nets                       2,070, none unrouted
 router DRC violations             0
-setup slack, slow / fast          +2.584 ns / +9.837 ns
-hold slack, slow / fast           +0.744 ns / +0.062 ns
-cells (without fill cells)        2,497, of them 592 tap cells and 291 delay
+setup slack, slow / fast          +2.459 ns / +9.909 ns
+hold slack, slow / fast           +0.737 ns / +0.063 ns
+cells (without fill cells)        2,494, of them 592 tap cells and 292 delay
                                   cells
-flops                             273 (267 with reset, 6 with set)
-worst setup path (slow and fast)  ``u_seq.u_out_tmr.replica_q[1]$_DFF_PN1_/Q``
+flops                             273 (270 with reset, 3 with set)
+worst setup path (slow and fast)  ``u_seq.u_out_tmr.replica_q[5]$_DFF_PN0_/Q``
                                   -> ``ctrl_rst_n``
 ================================  ============================================
 
 The worst setup path is the removal requirement's price: to keep
 ``ctrl_rst_n`` 3.19 ns after the edge at the fast corner (3.091 ns plus the
-hold uncertainty), the hold repair put seven delay cells after the output
-voter (7.3 ns at the slow corner) and one before it, on one replica; the output arrives at 10.92 ns
-against 13.50 ns required (the output delay being 6 ns). Every other output
-and the input paths have more slack. The delay cells are buffers, so the
-voted output still switches once per state change. The routed netlist
-passes ``make gate-safe_seq`` (from X through reset, and the top-level test
-against the model).
+hold uncertainty), the hold repair put six delay cells and a delay buffer
+after the output voter (7.4 ns at the slow corner) and one delay cell
+before it, on one replica; the output arrives at 11.04 ns against 13.50 ns
+required (the output delay being 6 ns). Every other output and the input
+paths have more slack. The delay cells are buffers, so the voted output still switches
+once per state change. The routed netlist passes ``make gate-safe_seq``
+(from X through reset, and the top-level test against the model).
