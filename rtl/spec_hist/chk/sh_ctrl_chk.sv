@@ -14,6 +14,8 @@ module sh_ctrl_chk
     localparam int unsigned BIN_W       = bin_width(NUM_BINS),
     localparam int unsigned IDX_W       = index_width(NUM_BINS),
     localparam int unsigned CTRL_W      = 3 + 3 + BIN_W + PERIOD_W,
+    // ro_state_t: the issue index, then valid and index of R, X and Y, then
+    // the FIFO pointers.
     localparam int unsigned RO_W        = 4 * IDX_W + 3 + 2 * RO_FIFO_PTR_W
 ) (
     input logic                                                                    clk,

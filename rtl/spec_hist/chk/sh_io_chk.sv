@@ -1,6 +1,7 @@
 // Bound checker for spec_hist's ports: the event input's valid/ready rules,
-// the readout output's handshake, and the shape of every readout (header
-// word 0 first with its mark, exactly HDR_WORDS + NUM_BINS words, out_last
+// the readout output's handshake, and the shape and timing of every readout
+// (header word 0 first with its mark, RO_LATENCY cycles after READOUT begins,
+// then no gap but back-pressure, exactly HDR_WORDS + NUM_BINS words, out_last
 // on the last word only, out_uncorr never on a header word).
 module sh_io_chk
   import sh_pkg::*;
@@ -31,11 +32,15 @@ module sh_io_chk
   // Cycles of in_ready low after reset: INIT and the NUM_BINS cycles of CLEAR.
   localparam int unsigned READY_DELAY = NUM_BINS + 1;
   localparam int unsigned DELAY_W = $clog2(READY_DELAY + 2);
+  // First READOUT cycle to the first out_valid: issue, R, X, Y, then the FIFO.
+  localparam int unsigned RO_LATENCY = 4;
+  localparam int unsigned LATENCY_W = $clog2(RO_LATENCY + 2);
 
-  logic               taken;
-  logic [COUNT_W-1:0] word_q;
-  logic [DELAY_W-1:0] since_reset_q;
-  logic               hold_seen_q;
+  logic                 taken;
+  logic [  COUNT_W-1:0] word_q;
+  logic [  DELAY_W-1:0] since_reset_q;
+  logic                 hold_seen_q;
+  logic [LATENCY_W-1:0] ro_cycle_q;
 
   always_comb begin
     taken = out_valid && out_ready;
@@ -50,6 +55,17 @@ module sh_io_chk
       word_q <= '0;
     end else if (taken) begin
       word_q <= out_last ? '0 : word_q + 1'b1;
+    end
+  end
+
+  // READOUT cycles so far, saturating past RO_LATENCY.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ro_cycle_q <= '0;
+    end else if (!ctrl_ro_active_q) begin
+      ro_cycle_q <= '0;
+    end else if (ro_cycle_q <= LATENCY_W'(RO_LATENCY)) begin
+      ro_cycle_q <= ro_cycle_q + 1'b1;
     end
   end
 
@@ -109,9 +125,25 @@ module sh_io_chk
   ))
   else $error("sh_io_chk: out_valid, out_data, out_uncorr or out_last changed before out_ready");
 
-  a_out_data_zero_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !out_valid |-> out_data == '0)
-  else $error("sh_io_chk: out_data not zero while out_valid is low");
+  a_out_zero_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      !out_valid |-> out_data == '0 && !out_uncorr && !out_last)
+  else $error("sh_io_chk: out_data, out_uncorr or out_last not zero while out_valid is low");
+
+  // Header word 0 is issued in the first READOUT cycle and passes R, X and Y
+  // and the FIFO: nothing offered before, and offered on time.
+  a_first_word_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ctrl_ro_active_q && ro_cycle_q <= LATENCY_W'(RO_LATENCY) |->
+      out_valid == (ro_cycle_q == LATENCY_W'(RO_LATENCY)))
+  else $error("sh_io_chk: first readout word not offered RO_LATENCY cycles into READOUT");
+
+  // The issue rule keeps the three stages and the FIFO full: once offered,
+  // words follow each other until the last is taken, stalls aside.
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ctrl_ro_active_q && out_valid && !(out_ready && out_last) |=> out_valid)
+  else $error("sh_io_chk: a gap in the readout stream before its last word");
 
   a_out_only_in_readout :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)

@@ -1,10 +1,11 @@
 // Bound checker for spec_hist's bin memories: one source per port, no
 // address past NUM_BINS, nothing but read-and-clear on the bank being read
-// out, and conservation of counts: the checker keeps each word's newest
-// count from the write pins and each bin's tokens in flight, so that every
-// accumulation write must be the newest count plus one (or the maximum, or a
-// restart at one), no bin is read out or cleared with events still in
-// flight, and every bin word sent is the count stored.
+// out, read data loaded into a register in the cycle it is on the pins and
+// decoded in the next, and conservation of counts: the checker keeps each
+// word's newest count from the write pins and each bin's tokens in flight,
+// so that every accumulation write must be the newest count plus one (or the
+// maximum, or a restart at one), no bin is read out or cleared with events
+// still in flight, and every bin word sent is the count stored.
 module sh_mem_chk
   import sh_pkg::*;
 #(
@@ -36,16 +37,21 @@ module sh_mem_chk
     input logic                                                       mem0_wr_en,
     input logic                                          [ BIN_W-1:0] mem0_wr_addr,
     input logic                                          [CODE_W-1:0] mem0_wr_data,
+    input logic                                          [CODE_W-1:0] mem0_rd_data,
     input logic                                                       mem1_rd_en,
     input logic                                          [ BIN_W-1:0] mem1_rd_addr,
     input logic                                                       mem1_wr_en,
     input logic                                          [ BIN_W-1:0] mem1_wr_addr,
     input logic                                          [CODE_W-1:0] mem1_wr_data,
+    input logic                                          [CODE_W-1:0] mem1_rd_data,
     input logic                                                       out_valid,
     input logic                                                       out_ready,
     input logic                                          [WORD_W-1:0] out_data,
     input logic                                                       out_uncorr,
-    input logic                                                       out_last
+    input logic                                                       out_last,
+    // The read data registers: stage C's raw word and the readout's Y raw word.
+    input logic                                          [CODE_W-1:0] raw_word_c,
+    input logic                                          [CODE_W-1:0] raw_word_y
 );
 
   localparam int unsigned WORDS = HDR_WORDS + NUM_BINS;
@@ -53,12 +59,19 @@ module sh_mem_chk
   localparam logic [BIN_COUNT_W-1:0] COUNT_MAX = '1;
   // Tokens of one bin in flight: M, D, C and W at most.
   localparam int unsigned FLIGHT_W = 3;
+  // Words the checker decodes: C's raw word and the word on the read pins in
+  // D, Y's raw word and the word on the read pins in X.
+  localparam int unsigned DEC_C = 0;
+  localparam int unsigned DEC_D_PINS = 1;
+  localparam int unsigned DEC_Y = 2;
+  localparam int unsigned DEC_X_PINS = 3;
 
   logic [1:0] rd_en;
   logic [1:0][BIN_W-1:0] rd_addr;
   logic [1:0] wr_en;
   logic [1:0][BIN_W-1:0] wr_addr;
   logic [1:0][CODE_W-1:0] wr_data;
+  logic [1:0][CODE_W-1:0] rd_data;
   logic [1:0] acc_rd_b;
   logic [1:0] ro_rd_b;
   logic [1:0] acc_wr_b;
@@ -92,6 +105,32 @@ module sh_mem_chk
   logic [3:0] match;
   // The nearest earlier token of the same bank and bin, by distance.
   logic [3:0] nearest;
+  // Whether the tokens now in D and in C take a forwarded count (an earlier
+  // token of their bin 1 to 3 cycles ahead), from the checker's own history.
+  logic forward_d_q;
+  logic forward_c_q;
+  // The read pins' word of the token in D, and of the readout bank in X,
+  // each as it was at the end of that cycle; a bin word in Y and its bin.
+  logic [CODE_W-1:0] d_pins_q;
+  logic [CODE_W-1:0] x_pins_q;
+  logic y_bin_q;
+  logic y_bank_q;
+  logic [BIN_W-1:0] y_addr_q;
+  logic [3:0][CODE_W-1:0] dec_word;
+  logic [3:0][CHECK_W-1:0] dec_check;
+  logic [3:0][CHECK_W-1:0] dec_syndrome;
+  /* verilator lint_off UNUSEDSIGNAL */  // the corrected word and clean are not needed
+  logic [3:0][CODE_W-1:0] dec_flip;
+  logic [3:0][CODE_W-1:0] dec_corrected;
+  ns_pkg::ecc_status_t [3:0] dec_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // A raw word that is not the word on the pins it was loaded from: the
+  // register took an upset after the load.
+  logic c_raw_upset;
+  logic y_raw_upset;
+  // The readout's decode of each bin word in Y, for the word sent later.
+  logic uncorr_seen_q[2][NUM_BINS];
+  logic [BIN_COUNT_W-1:0] raw_seen_q[2][NUM_BINS];
 
   ns_hsiao_enc #(
       .DATA_W(BIN_COUNT_W)
@@ -101,11 +140,41 @@ module sh_mem_chk
   );
 
   always_comb begin
+    dec_word[DEC_C]      = raw_word_c;
+    dec_word[DEC_D_PINS] = d_pins_q;
+    dec_word[DEC_Y]      = raw_word_y;
+    dec_word[DEC_X_PINS] = x_pins_q;
+    for (int k = 0; k < 4; k++) begin
+      dec_syndrome[k] = dec_check[k] ^ dec_word[k][CODE_W-1:BIN_COUNT_W];
+    end
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : gen_decode
+    ns_hsiao_enc #(
+        .DATA_W(BIN_COUNT_W)
+    ) u_check (
+        .data_in  (dec_word[k][BIN_COUNT_W-1:0]),
+        .check_out(dec_check[k])
+    );
+
+    ns_hsiao_dec #(
+        .DATA_W(BIN_COUNT_W)
+    ) u_decode (
+        .codeword_in (dec_word[k]),
+        .syndrome_in (dec_syndrome[k]),
+        .flip_out    (dec_flip[k]),
+        .codeword_out(dec_corrected[k]),
+        .status_out  (dec_status[k])
+    );
+  end
+
+  always_comb begin
     rd_en          = {mem1_rd_en, mem0_rd_en};
     rd_addr        = {mem1_rd_addr, mem0_rd_addr};
     wr_en          = {mem1_wr_en, mem0_wr_en};
     wr_addr        = {mem1_wr_addr, mem0_wr_addr};
     wr_data        = {mem1_wr_data, mem0_wr_data};
+    rd_data        = {mem1_rd_data, mem0_rd_data};
     token_in_range = map_all_token_m.valid && (map_all_token_m.kind == KIND_IN_RANGE);
     for (int b = 0; b < 2; b++) begin
       acc_rd_b[b] = acc_mem_rd_m.en && (acc_mem_rd_m.bank == 1'(b));
@@ -133,6 +202,35 @@ module sh_mem_chk
     nearest = '0;
     for (int d = 0; d < 4; d++) begin
       nearest[d] = match[d] && ((match & ((4'b1 << d) - 4'b1)) == '0);
+    end
+    c_raw_upset = raw_word_c != d_pins_q;
+    y_raw_upset = raw_word_y != x_pins_q;
+  end
+
+  // Read data as the pins showed it: for the token in D (its bank's pins) and
+  // for the readout's bin in X (the readout bank's pins, cleared in X).
+  always_ff @(posedge clk) begin
+    d_pins_q <= rd_data[hist_bank_q[0]];
+    x_pins_q <= rd_data[ro_mem_wr_x.bank];
+    if (ro_mem_wr_x.en) begin
+      y_bank_q <= ro_mem_wr_x.bank;
+      y_addr_q <= ro_mem_wr_x.addr;
+    end
+    if (y_bin_q && int'(y_addr_q) < int'(NUM_BINS)) begin
+      uncorr_seen_q[y_bank_q][y_addr_q] <= dec_status[DEC_Y].uncorrectable;
+      raw_seen_q[y_bank_q][y_addr_q]    <= raw_word_y[BIN_COUNT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_d_q <= 1'b0;
+      forward_c_q <= 1'b0;
+      y_bin_q     <= 1'b0;
+    end else begin
+      forward_d_q <= match[2:0] != '0;
+      forward_c_q <= forward_d_q;
+      y_bin_q     <= ro_mem_wr_x.en;
     end
   end
 
@@ -252,24 +350,45 @@ module sh_mem_chk
       ctrl_ro_active_q)
   else $error("sh_mem_chk: a read-and-clear write that is not zero or not to the readout bank");
 
-  // Each bin read is cleared in the next cycle (its decode cycle), in order.
+  // Each bin read by the readout (R) is cleared on its bank's write pins in
+  // the next cycle (X), the one in which its word is on the read pins.
   a_read_then_clear :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      ro_mem_rd_r.en && ctrl_ro_active_q |=> !ctrl_ro_active_q || (ro_mem_wr_x.en &&
-      ro_mem_wr_x.addr == $past(
+      ro_mem_rd_r.en |=> ro_mem_wr_x.en && ro_mem_wr_x.addr == $past(
       ro_mem_rd_r.addr
   ) && ro_mem_wr_x.bank == $past(
       ro_mem_rd_r.bank
-  )))
-  else $error("sh_mem_chk: a bin read by the readout is not cleared in its decode cycle");
+  ) && wr_en[ro_mem_wr_x.bank] && wr_addr[ro_mem_wr_x.bank] == ro_mem_wr_x.addr &&
+      wr_data[ro_mem_wr_x.bank] == '0)
+  else $error("sh_mem_chk: a bin read by the readout is not cleared while its word is on the pins");
 
   a_clear_after_read :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_mem_wr_x.en |-> $past(
       ro_mem_rd_r.en
   ) && $past(
       ro_mem_rd_r.addr
-  ) == ro_mem_wr_x.addr)
+  ) == ro_mem_wr_x.addr && $past(
+      ro_mem_rd_r.bank
+  ) == ro_mem_wr_x.bank)
   else $error("sh_mem_chk: a read-and-clear write without the read before it");
+
+  // The word on the read pins in X is loaded into Y's raw word at the end of
+  // X. One bit may differ: a single-event upset of the unprotected register
+  // after the load, whose effect the specification states ("Triple modular
+  // redundancy", unprotected registers) and the tests plant.
+  a_y_raw_word_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) y_bin_q |-> $countones(
+      raw_word_y ^ x_pins_q
+  ) <= 1)
+  else $error("sh_mem_chk: Y's raw word is not the word on the read pins in X");
+
+  // The readout errors are those of the raw word, decoded in Y, the cycle
+  // after the clear; nothing is counted without a bin word in Y.
+  a_decoded_in_y :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ro_cnt_err_y.corrected == (y_bin_q && dec_status[DEC_Y].corrected) &&
+      ro_cnt_err_y.uncorrectable == (y_bin_q && dec_status[DEC_Y].uncorrectable))
+  else $error("sh_mem_chk: readout errors are not the decode of Y's raw word");
 
   a_readout_order :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
@@ -310,6 +429,24 @@ module sh_mem_chk
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
       acc_all_result_c.valid && acc_all_result_c.corrected && acc_all_result_c.saturated);
 
+  // The word on the token's read pins in D is loaded into C's raw word at
+  // the end of D; one bit may differ, a single-event upset of the register
+  // after the load, as for Y's raw word.
+  a_c_raw_word_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) hist_valid_q[1] |-> $countones(
+      raw_word_c ^ d_pins_q
+  ) <= 1)
+  else $error("sh_mem_chk: C's raw word is not the word on the read pins in D");
+
+  // Stage C decodes its raw word: a token that takes its base from the RAM
+  // reports the decoder's errors, a forwarding token none.
+  a_decoded_in_c :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      acc_all_result_c.valid |-> acc_all_result_c.corrected == (!forward_c_q &&
+      dec_status[DEC_C].corrected) && acc_all_result_c.uncorrectable == (!forward_c_q &&
+      dec_status[DEC_C].uncorrectable))
+  else $error("sh_mem_chk: stage C's errors are not the decode of its raw word");
+
   a_write_codeword :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
       acc_mem_wr_w.en |-> acc_mem_wr_w.codeword[CODE_W-1:BIN_COUNT_W] == w_check)
@@ -337,6 +474,15 @@ module sh_mem_chk
       taken && ctrl_ro_active_q && word_q >= IDX_W'(HDR_WORDS) && !out_uncorr |->
       out_data == WORD_W'(snap_q[ctrl_ro_bank_q][out_bin]))
   else $error("sh_mem_chk: a bin word sent is not the count stored in its bin");
+
+  // Every bin word goes out as Y decoded it: flagged on a double error, then
+  // with the data bits as read.
+  a_readout_word_as_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      taken && ctrl_ro_active_q && word_q >= IDX_W'(HDR_WORDS) |->
+      out_uncorr == uncorr_seen_q[ctrl_ro_bank_q][out_bin] &&
+      (!out_uncorr || out_data == WORD_W'(raw_seen_q[ctrl_ro_bank_q][out_bin])))
+  else $error("sh_mem_chk: a bin word sent is not its decode in Y");
 
   // ---------------------------------------------------------------- cover points
   // The clear winning a write port over a token needs an illegal state, which
@@ -398,9 +544,39 @@ module sh_mem_chk
   c_ro_uncorrectable :
   cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ro_cnt_err_y.uncorrectable);
 
+  // Upsets of the read data registers: in C's raw word on a clean RAM word
+  // (corrected), on a word with a single error (restart) and under a
+  // forwarding token (ignored); in Y's raw word on a clean word (corrected)
+  // and on a word with a single error (flagged).
+  c_acc_raw_upset_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      acc_all_result_c.valid && c_raw_upset && dec_status[DEC_D_PINS].clean &&
+      acc_all_result_c.corrected);
+
+  c_acc_raw_upset_restart :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      acc_all_result_c.valid && c_raw_upset && dec_status[DEC_D_PINS].corrected &&
+      acc_all_result_c.uncorrectable);
+
+  c_acc_raw_upset_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      acc_all_result_c.valid && c_raw_upset && forward_c_q);
+
+  c_ro_raw_upset_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      y_bin_q && y_raw_upset && dec_status[DEC_X_PINS].clean && ro_cnt_err_y.corrected);
+
+  c_ro_raw_upset_flagged :
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      y_bin_q && y_raw_upset && dec_status[DEC_X_PINS].corrected && ro_cnt_err_y.uncorrectable);
+
 endmodule
 
 bind spec_hist sh_mem_chk #(
     .NUM_BINS   (NUM_BINS),
     .BIN_COUNT_W(BIN_COUNT_W)
-) u_sh_mem_chk (.*);
+) u_sh_mem_chk (
+    .*,
+    .raw_word_c(u_accum.raw_word_c),
+    .raw_word_y(u_readout.raw_word_y)
+);
