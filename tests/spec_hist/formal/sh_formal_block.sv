@@ -316,7 +316,8 @@ module sh_formal_block
 
   h_ro_idle :
   assert property (@(posedge clk) !rst_n || ro_active
-      || (!dut.u_readout.ro_q.rd_valid && !dut.u_readout.ro_q.dec_valid));
+      || (!dut.u_readout.ro_q.rd_valid && !dut.u_readout.ro_q.cap_valid
+          && !dut.u_readout.ro_q.dec_valid));
 
   h_stages :
   assert property (@(posedge clk) !rst_n

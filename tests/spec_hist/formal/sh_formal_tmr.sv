@@ -2,7 +2,7 @@
 // the same free RAM read data, one with one replica bit of one TMR register
 // inverted in any cycle (inserted by the proof script on upset_sel); every
 // output but tmr_err equal in every cycle. Reduced sizes: VALUE_W 4,
-// NUM_BINS 8, BIN_COUNT_W 8 (48 replicated bits: 25 bank control, 23 readout).
+// NUM_BINS 8, BIN_COUNT_W 8 (54 replicated bits: 25 bank control, 29 readout).
 module sh_formal_tmr
   import sh_pkg::*;
 #(
@@ -172,7 +172,7 @@ module sh_formal_tmr
   // ---------------------------------------------------------------------------
   // Widths of the specification's ctrl_state_t and ro_state_t.
   localparam int unsigned CTRL_W = 3 + 3 + BIN_W + PERIOD_W;
-  localparam int unsigned RO_W = 3 * index_width(NUM_BINS) + 2 + 2 * RO_FIFO_PTR_W;
+  localparam int unsigned RO_W = 4 * index_width(NUM_BINS) + 3 + 2 * RO_FIFO_PTR_W;
 
   logic        [NUM_REP-1:0][CTRL_W-1:0] clean_ctrl_rep;
   logic        [NUM_REP-1:0][CTRL_W-1:0] upset_ctrl_rep;
@@ -232,9 +232,7 @@ module sh_formal_tmr
       || ((u_upset.u_accum.bank_c == u_clean.u_accum.bank_c)
           && (u_upset.u_accum.bin_c == u_clean.u_accum.bin_c)
           && (u_upset.u_accum.sel_c == u_clean.u_accum.sel_c)
-          && (u_upset.u_accum.ram_count_c == u_clean.u_accum.ram_count_c)
-          && (u_upset.u_accum.corr_flag_c == u_clean.u_accum.corr_flag_c)
-          && (u_upset.u_accum.uncorr_flag_c == u_clean.u_accum.uncorr_flag_c)
+          && (u_upset.u_accum.raw_word_c == u_clean.u_accum.raw_word_c)
           && (!u_clean.u_accum.sel_c[2]
               || (u_upset.u_accum.count_h2 == u_clean.u_accum.count_h2))));
 
@@ -249,6 +247,11 @@ module sh_formal_tmr
       || ((u_upset.u_accum.bank_h1 == u_clean.u_accum.bank_h1)
           && (u_upset.u_accum.bin_h1 == u_clean.u_accum.bin_h1)
           && (u_upset.u_accum.count_h1 == u_clean.u_accum.count_h1)));
+
+  // Y's raw word, loaded in every cycle from the readout bank's read pins.
+  h_ro_raw_equal :
+  assert property (@(posedge clk) !u_clean.u_readout.ro_q.dec_valid
+      || (u_upset.u_readout.raw_word_y == u_clean.u_readout.raw_word_y));
 
   h_counters_equal :
   assert property (@(posedge clk)
