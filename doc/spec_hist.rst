@@ -751,7 +751,9 @@ must hold:
   of the source, as nibble_scrub flags a dropped request).
 * **Output handshake:** ``out_valid`` with ``out_data``, ``out_uncorr`` and
   ``out_last`` held until ``out_ready``, except through a reset or out of an
-  illegal state; ``out_data`` zero while ``out_valid`` is low.
+  illegal state; ``out_data``, ``out_uncorr`` and ``out_last`` zero while
+  ``out_valid`` is low; the first word offered ``RO_LATENCY`` cycles into
+  READOUT.
 * **Readout bank untouched:** no accumulation read or write of the bank in
   READOUT; only the readout's clear writes go to it.
 * **One access per port:** at most one source on each read port and each
@@ -803,10 +805,17 @@ swap and late flag)                          ``c_held_in_readout``, ``c_held_in_
                                              ``c_strobe_absorbed``, ``c_late_swap``,
                                              ``c_late_readout``
 readout with and without back-pressure       ``c_stall_header``, ``c_stall_bin``, ``c_last_held``,
-                                             ``c_readout_done``
+(nine fixed ``out_ready`` patterns in        ``c_readout_done``
+``readout_back_pressure_patterns``; every
+field of the readout control against the
+model in ``readout_control_fields``)
 RAM upsets, single and double, bins in       ``c_acc_corrected``, ``c_acc_restart``,
 flight among them                            ``c_ro_corrected``, ``c_ro_uncorrectable``,
                                              ``c_flagged_word``
+single-bit upsets of the read data           ``c_acc_raw_upset_corrected``,
+registers, stage C's and Y's raw words       ``c_acc_raw_upset_restart``, ``c_acc_raw_upset_forwarded``,
+(``c_raw_word_upsets``,                      ``c_ro_raw_upset_corrected``, ``c_ro_raw_upset_flagged``
+``ro_raw_word_upsets``)
 single-replica upsets in every TMR bit,      ``c_ctrl_upset_in_clear``, ``c_ctrl_upset_in_accum``,
 two replicas in different cycles             ``c_ctrl_upset_in_drain``, ``c_ctrl_upset_in_readout``,
                                              ``c_ro_upset_in_readout``
@@ -876,24 +885,30 @@ One ``make pnr-spec_hist`` run at the default parameters:
 figure                            value
 ================================  ============================================
 ``flow/pnr_check.py``             PASS
-routed nets                       5,765, none unrouted
+routed nets                       5,776, none unrouted
 router DRC violations             0
-setup slack, slow / fast          +4.319 ns / +10.596 ns
-hold slack, slow / fast           +0.812 ns / +0.073 ns
-cells (without fill cells)        7,732, of them 2,030 tap cells and 354 delay
+setup slack, slow / fast          +1.669 ns / +1.809 ns
+hold slack, slow / fast           +0.847 ns / +0.114 ns
+cells (without fill cells)        7,771, of them 2,044 tap cells and 296 delay
                                   cells
-flops                             955 (654 with reset, 301 without)
-worst setup path, slow            ``bin_offset[0]`` ->
-                                  ``u_bin_map.kind_m[1]$_DFF_P_/D``
-worst setup path, fast            ``u_readout.u_ro_tmr.replica_q[41]$_DFF_PN0_/Q``
-                                  -> ``out_data[7]``
+flops                             1,025 (690 with reset, 335 without)
+worst setup path, slow and fast   ``mem1_rd_data[26]`` ->
+                                  ``u_readout.raw_word_y[26]$_DFF_P_/D``
+worst read-data setup path, slow  the same path
+and fast
+worst read-data hold path,        ``mem0_rd_data[18]`` ->
+slow / fast                       ``u_readout.raw_word_y[18]$_DFF_P_/D``,
+                                  +9.681 ns / +9.961 ns
 ================================  ============================================
 
-The worst setup path at the slow corner runs from ``bin_offset`` through
-the bin mapping's subtract and shift into stage M (arrival 16.09 ns against
-20.41 ns required): since ``bin_offset`` may change at the edge, the hold
-repair put three delay cells on that path (3.4 ns at the slow corner). At
-the fast corner the worst path runs from a readout-control replica to
-``out_data``. The pipeline needs no further stage at 50 MHz. The routed
-netlist passes ``make gate-spec_hist`` (from X through reset, and the
-top-level test against the model).
+The worst path of the block at both corners is the bin RAMs' read data
+into the readout's raw word: at the slow corner it arrives at 18.78 ns
+(17.834 ns at the port, then an input buffer and the bank multiplexer)
+against 20.45 ns required (the clock tree's 1.22 ns latency at the flop,
+less 0.5 ns of uncertainty and 0.27 ns of setup). The accumulation path's
+raw word has more slack; the worst path between registers runs from it
+through stage C's decoder into a period counter (+7.04 ns at the slow
+corner). ``flow/pnr_check.py`` prints the read-data paths
+(``NS_WATCHED_INPUTS`` in ``flow/spec_hist/config.mk``) beside the worst
+one. The routed netlist passes ``make gate-spec_hist`` (from X through
+reset, and the top-level test against the model).

@@ -168,6 +168,7 @@ Companion blocks:
 | hk_uart | key properties | proved | line idle high outside a frame, every pulse counted once at a reduced counter width, one replica upset changes no output: 5 tasks, all PASS | `make formal-hk_uart` |
 | spec_hist | sustained rate | one event per cycle, no loss | 1.000 events per cycle, none lost or doubled: the same bin 4,000 times in a row in both banks, a bin repeating at every distance 1 to 6, uniform, peak, burst and dense-repeat streams | `make test-spec_hist` |
 | spec_hist | readout of a full bank | `NUM_BINS` + header words cycles without stalls | 1,032 cycles (20.64 us at 50 MHz); words plus stalls exactly with back-pressure | `make test-spec_hist` |
+| spec_hist | readout latency | first word offered `RO_LATENCY` = 4 cycles after the first READOUT cycle (specification) | first `out_valid` in n+9 after a swap at the end of n, on the pins, with nine fixed back-pressure patterns and on the routed netlist | `make test-spec_hist`, `make gate-spec_hist` |
 | spec_hist | pipeline | count on the write pins 4 cycles after acceptance, visible in the RAM from the fifth (specification) | as specified in every test | `make test-spec_hist` |
 | spec_hist | key properties | proved | no count lost or doubled through the hazard unit, no accumulation access to the readout bank, one replica upset changes no output: 5 tasks at `VALUE_W` 4, `NUM_BINS` 8, `BIN_COUNT_W` 8, all PASS | `make formal-spec_hist` |
 | every block | mutants | 30, each killed or at most two waived | 30 of 30 killed for each of the seven blocks, none waived, in this revision's clean-clone CI run | `make mutants` |
@@ -184,20 +185,25 @@ and their parameters are in its specification's section "Formal proofs".
 ## Release checks
 
 `make pnr` and `make gate` are release checks and are not part of CI. Every
-block was laid out again on this revision's RTL and constraints (OpenROAD
-flow, sky130hd, 20 ns clock, slow and fast corners), one run each, at most
-two side by side on a shared 8-core machine. Every port now carries a
-`-max` delay for setup (unchanged) and a `-min` delay for hold, each with
-its reason in the block's constraint file: 0 ns on every input (the
-neighbours' and the SRAM macro's minimum clock-to-output is not known),
+block has been laid out on its present RTL and constraints (OpenROAD flow,
+sky130hd, 20 ns clock, slow and fast corners), one run each: safe_seq and
+spec_hist, whose RTL or constraints changed, on this revision; the other
+five on the previous one, whose RTL and constraints they keep. Every port
+carries a `-max` delay for setup and a `-min` delay for hold, each with its
+reason in the block's constraint file: 0 ns on every input (the
+neighbours' and nibble_scrub's SRAM macro's minimum clock-to-output is not
+known), except spec_hist's bin RAM read data, which gets the sky130 1rw1r
+macros' read timing (the data changes after the falling clock edge: -max
+17.834 ns, half the period plus the largest delay after that edge, 7.834 ns
+in the kit's only 100 C file; -min 10.339 ns, with the smallest, 0.339 ns);
 minus the receiver's hold requirement on every output (-0.901 ns into a
 neighbour's sky130hd flops, the library's largest rising-edge flop hold at
 either corner; +0.052 ns on the SRAM pins of nibble_scrub and spec_hist,
 the sky130 SRAM macros' hold, given at their typical point only;
 -3.091 ns on safe_seq's `ctrl_rst_n`, the flops' largest removal time,
 since it may drive a reset pin), and the flow repairs hold against them
-with a margin of 0.1 ns (`HOLD_SLACK_MARGIN`). Driving cells, loads and
-clock uncertainty are as before.
+with a margin of 0.1 ns (`HOLD_SLACK_MARGIN`). Every other input and output
+has 30 % of the period (6 ns) as its `-max`.
 
 | block | routed | router DRC | setup slack slow / fast | hold slack slow / fast | cells (of them tap cells) | flops | by |
 |---|---|---|---|---|---|---|---|
@@ -205,9 +211,9 @@ clock uncertainty are as before.
 | evt_builder | 14,385 nets, none unrouted | 0 | +1.255 / +9.659 ns | +0.520 / +0.114 ns | 20,426 (5,952) | 3,241 | `make pnr-evt_builder` |
 | isqrt | 2,034 nets, none unrouted | 0 | +7.888 / +12.315 ns | +0.761 / +0.116 ns | 2,661 (782) | 429 | `make pnr-isqrt` |
 | cfg_bank | 9,038 nets, none unrouted | 0 | +0.344 / +5.097 ns | +0.852 / +0.096 ns | 11,814 (2,805) | 1,378 | `make pnr-cfg_bank` |
-| safe_seq | 2,070 nets, none unrouted | 0 | +2.584 / +9.837 ns | +0.744 / +0.062 ns | 2,497 (592) | 273 | `make pnr-safe_seq` |
+| safe_seq | 2,070 nets, none unrouted | 0 | +2.459 / +9.909 ns | +0.737 / +0.063 ns | 2,494 (592) | 273 | `make pnr-safe_seq` |
 | hk_uart | 5,030 nets, none unrouted | 0 | +1.926 / +9.964 ns | +0.683 / +0.066 ns | 6,398 (1,536) | 760 | `make pnr-hk_uart` |
-| spec_hist | 5,765 nets, none unrouted | 0 | +4.319 / +10.596 ns | +0.812 / +0.073 ns | 7,732 (2,030) | 955 | `make pnr-spec_hist` |
+| spec_hist | 5,776 nets, none unrouted | 0 | +1.669 / +1.809 ns | +0.847 / +0.114 ns | 7,771 (2,044) | 1,025 | `make pnr-spec_hist` |
 
 `flow/pnr_check.py` read the reports of each run in the table and passed
 it. Cells count every placed cell but fill cells. The worst setup path at
@@ -219,9 +225,9 @@ the slow corner, as `flow/pnr_check.py` prints it from the layout reports:
 | evt_builder | `u_packer.u_state_tmr.replica_q[47]` (packer state) | `u_age_arb.u_age_tmr.replica_q[477]` (age matrix) | +1.255 ns |
 | isqrt | `u_pipe.gen_stage[7].u_stage.stage_next_partial_k[71]` | `u_pipe.gen_stage[8].u_stage.stage_next_partial_k[72]` | +7.888 ns |
 | cfg_bank | input `paddr[1]` | output `pslverr` (zero-wait APB response) | +0.344 ns |
-| safe_seq | `u_seq.u_out_tmr.replica_q[1]` | output `ctrl_rst_n` (through the delay cells its removal requirement needs) | +2.584 ns |
+| safe_seq | `u_seq.u_out_tmr.replica_q[5]` | output `ctrl_rst_n` (through the delay cells its removal requirement needs) | +2.459 ns |
 | hk_uart | input `period[2]` | `u_snapshot.snap_fr_words_q[123]` (sample register enable) | +1.926 ns |
-| spec_hist | input `bin_offset[0]` | `u_bin_map.kind_m[1]` (stage M) | +4.319 ns |
+| spec_hist | input `mem1_rd_data[26]` (bin RAM read data, 17.834 ns) | `u_readout.raw_word_y[26]` (the readout's read data register) | +1.669 ns |
 
 The hold repair put delay cells wherever an input with its 0 ns minimum
 reaches a flop, or a flop reaches an output that must hold past the edge;
@@ -243,7 +249,7 @@ they moved to the shared helpers of `tests/bench_util.py`; all seven passed:
 | evt_builder | 7 control outputs known before the first edge, in 4 reset cycles and the 65 after release, `wr_req` low (`wr_data`, the unreset FIFO storage, left out) | hits on several channels and in one cycle, a loss burst with the writer stalled, skipped and spurious grants, an epoch boundary, a reset in operation; every granted word, address and `lost_count` as the model's; latency at most 253 cycles where the bound's conditions hold | `make gate-evt_builder` |
 | isqrt | `in_ready` and `out_valid` known and low in reset, then as the slot model after release (results, unreset, left out) | 2,687 results against `math.isqrt` in order: corner values at full rate, gaps, back-pressure, a full stall, resets with results in flight | `make gate-isqrt` |
 | cfg_bank | all 5 outputs known and at their reset values before the first edge, in 4 reset cycles and the 17 after release | 1,937 APB transfers against the register model in every cycle: every register kind, byte lanes and masks, error responses, lock and keys, back-to-back transfers, single-replica upsets forced on the netlist's replica nets, 28 resets in operation | `make gate-cfg_bank` |
-| safe_seq | every output known and at its reset value (high voltage off, readout on, controller released, state RUN, causes and counts zero) before the first edge and through reset | against the model in every cycle: key alternation, every fault input recoverable and not, several causes in one cycle, the software request, safe entry and exit, the high-voltage command, the repeat latch and ground command, cause clears, a timeout and ramp-down at the default prescaler, 273 single-replica upsets forced on the replica nets, resets in operation, random traffic | `make gate-safe_seq` |
+| safe_seq | every output known and at its reset value (high voltage off, readout on, controller held in reset, state RUN, causes and counts zero) before the first edge and through reset | against the model in every cycle: key alternation, every fault input recoverable and not, several causes in one cycle, the software request, safe entry and exit, the high-voltage command, the repeat latch and ground command, cause clears, a timeout and ramp-down at the default prescaler, 273 single-replica upsets forced on the replica nets, resets in operation, random traffic | `make gate-safe_seq` |
 | hk_uart | with every input driven, `uart_tx` (high), `busy` and `tmr_err` known and at their reset values before the first edge, through reset and idle after release | frames at two divisors with pulses and an overrun, every output against the model in every cycle, each frame decoded by the receiver model | `make gate-hk_uart` |
 | spec_hist | every output known and at its reset value before the first edge and through reset, then as the model through INIT and the start of CLEAR | against the model in every cycle: the clear from random RAM, the same bin every cycle, a bin at every distance, under- and overflow, single and double RAM upsets (bins in flight among them), a swap with events in flight, readout with back-pressure and a swap held during it, a reset in the second readout | `make gate-spec_hist` |
 
@@ -397,9 +403,17 @@ timing; static timing is the layout flow's.
 
 safe_seq:
 
-- After reset the state is RUN with `readout_en` and `ctrl_rst_n` high and
-  the high voltage off until its command; `readout_en` and `ctrl_rst_n` are
-  high during reset too (the specification's choice).
+- `ctrl_rst_n` is low from the assertion of `rst_n` through cycle 0 and
+  rises at the edge that ends cycle 0; `readout_en` stays high through
+  reset (the specification's choice: reset keeps the readout on, as RUN
+  does), so it rises at the assertion of `rst_n` when reset comes in
+  ENTRY_RESET, SAFE or LATCHED. High voltage is off after reset until its
+  command.
+- The rule that `ctrl_rst_n` rises only at a clock edge
+  (`a_ctrl_rst_rise_at_edge`) is an immediate assertion, checked in RTL
+  simulation only: the proofs sample `rst_n` once per cycle and the gate
+  bench samples at falling edges, so neither sees inside a cycle. The
+  between-edges test runs at the defaults only (`TMR_CTRL` 1).
 - A state planted into all replicas at once (two or more upsets in one
   cycle, or one without TMR) shows the outputs of the state before it for
   that cycle; the output register's decode then follows one cycle later.
@@ -435,6 +449,24 @@ hk_uart:
 
 spec_hist:
 
+- The bin RAMs' read data is timed from the sky130 1rw1r macros' Liberty
+  files: the only file at 100 C, the slow corner's temperature, is a typical
+  one (TT, 1.8 V), so the macros' read time at the slow corner itself (1.6 V)
+  is not known and may be later than the 17.834 ns the constraint takes. The
+  read data goes straight into a register, and that path is the block's
+  worst (+1.669 ns at the slow corner), the margin left for it.
+- The readout control's recoveries from a state the voters cannot outvote
+  (a FIFO count above 4, an issue index beyond the last word, a stage index
+  at or beyond it) are specified but no test plants them; of the
+  unprotected registers, only the two read data registers are upset by the
+  benches.
+- The checkers' rule that each read data register holds the word on its
+  read pins accepts a one-bit difference, since the benches upset single
+  bits of those registers on purpose; a load wrong in one bit only is
+  caught by the count checks, not there. The checkers decode with the
+  project's own Hsiao decoder (the model builds its own check matrix), and
+  the count proof runs on a clean RAM model, so stage C's correction and
+  restart are checked in simulation only.
 - Its RAM pins are decoded from the pipeline registers with their enables,
   so at the assertion of `rst_n` the write addresses and data change with
   the enables, and a write cut short may store a codeword at another bin.
