@@ -83,16 +83,12 @@ make lint test coverage elab formal mutants
 ```
 
 `bash .ci/run` does exactly that, from a clean clone, with nothing taken from
-the caller's home folder. This revision runs 316 pytest items, 72 proof
-tasks and 210 mutants. Its clean-clone run (of the revision before the last
-checker assertion, `a_init_read_no_writeback`, the layout constraints and
-documents), on 8 cores shared with two layout runs, passed every stage in
-93 min: lint, test (316 passed in 56 min 30 s), coverage, elab, formal (72
-tasks PASS) and mutants (29 named tests pass on the unmodified RTL, then
-210 of 210 killed, none waived). The checker assertion added after it was
-run with `tests/top` (the initialization, top and soak benches), the
-evt_builder system benches and `make coverage-nibble_scrub`; the layout
-constraints are not read by CI.
+the caller's home folder. This revision runs 331 pytest items, 72 proof
+tasks and 210 mutants. Its clean-clone run (of the revision before this
+README's CI figures), on 8 cores shared with one layout run, passed every
+stage in 30 min 4 s: lint, test (331 passed in 12 min 27 s), coverage, elab,
+formal (72 tasks PASS) and mutants (29 named tests pass on the unmodified
+RTL, then 210 of 210 killed, none waived).
 
 Every target also exists per block (`make lint-isqrt`, `make test-cfg_bank`,
 `make elab-evt_builder`, ...).
@@ -155,7 +151,7 @@ Companion blocks:
 | cfg_bank | line and branch coverage, cover points | 90 % each, all hit | lines 91.16 % (268 of 294), branches 96.81 % (91 of 94), 64 of 64 cover points | `make coverage` |
 | safe_seq | line and branch coverage, cover points | 90 % each, all hit | lines 98.06 % (304 of 310), branches 97.90 % (233 of 238), 59 of 59 cover points | `make coverage` |
 | hk_uart | line and branch coverage, cover points | 90 % each, all hit | lines 98.18 % (323 of 329), branches 100 % (80 of 80), 33 of 33 cover points | `make coverage` |
-| spec_hist | line and branch coverage, cover points | 90 % each, all hit | lines 95.59 % (217 of 227), branches 97.46 % (115 of 118), 36 of 36 cover points | `make coverage` |
+| spec_hist | line and branch coverage, cover points | 90 % each, all hit | lines 95.71 % (223 of 233), branches 97.46 % (115 of 118), 41 of 41 cover points | `make coverage` |
 | evt_builder | key control properties | proved | 12 properties, 14 SymbiYosys tasks, all PASS (unbounded, k-induction), at reduced and full sizes | `make formal-evt_builder` |
 | isqrt | key properties | proved | handshake rules, no result lost or created, results in order with their tags, root and remainder exact: 4 tasks at `RADICAND_W` 8, all PASS | `make formal-isqrt` |
 | cfg_bank | key properties | proved | writes within mask and lanes, no change on `pslverr`, lock by the key rule, one replica upset changes no output, sticky bit at the next edge: 5 tasks, all PASS | `make formal-cfg_bank` |
@@ -387,12 +383,13 @@ cfg_bank:
 
 All blocks:
 
-- CI time: this revision's clean-clone `bash .ci/run` took 93 min on a
-  machine shared with layout runs (the CI run of the previous landing
-  took 55 min), well over the half hour the
-  requirements aim at: seven blocks' tests and 210 mutants, each mutant a
-  Verilator build of its own. The blocks' tests share one pytest run, the
-  mutants one pool and each block's proofs run side by side on the cores.
+- CI time: this revision's clean-clone `bash .ci/run` took 30 min 4 s on a
+  machine shared with one layout run (those of the two landings before
+  took 55 and 93 min on busier machines), at the half hour the requirements
+  aim at only when the machine is quiet: seven blocks' tests and 210
+  mutants, each mutant a Verilator build of its own. The blocks' tests
+  share one pytest run, the mutants one pool and each block's proofs run
+  side by side on the cores.
 - The companions' proof tasks have a time limit of 120 s each, as
   nibble_scrub's; alone they take up to 45 s, and nibble_scrub's queue tasks
   up to 86 s on a loaded machine.
